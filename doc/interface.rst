@@ -1,0 +1,708 @@
+.. =============================================================================
+.. interface.rst : Eupen-RSP interface specification
+.. =============================================================================
+
+###################################
+Eupen-RSP interface specification
+###################################
+
+1. Function
+===========
+
+Eupen-RSP turns a range-FFT cube of up to 1,024 range bins, 512 chirps and
+256 virtual channels into a windowed Doppler cube, a channel-integrated power
+map and a list of CFAR-confirmed detections with optional channel snapshots.
+It processes one job at a time. A job is one radar frame, or one range slice
+of a frame, and is described by a descriptor in a ring in system memory.
+
+A job has two passes. The Doppler pass reads the cube, multiplies every
+(range bin, channel) line by a window, transforms it with a D-point FFT,
+writes the Doppler cube, sums the square-law power of all channels into a
+power map, runs a circular CFAR along Doppler and writes the power map with
+the Doppler decision in bit 31 of each word. The range pass reads the power
+map row by row (one Doppler bin at a time), runs a CFAR along range, combines
+both decisions, confirms local maxima and writes detection records. A
+descriptor selects both passes, the Doppler pass alone or the range pass
+alone, in which case the power map is taken from memory.
+
+All coordinates are frame coordinates. The descriptor gives a computed range
+[range_start, range_start + range_count) and a reported range inside it.
+Instances that work on overlapping slices of one frame therefore write
+identical values to the cells they share, and no byte outside the buffers
+of section 8, restricted to the computed range, is ever written.
+
+2. Ports
+========
+
+The block has one clock and one active-low reset. The ports are listed in
+the table below. Directions are seen from the block.
+
+=================  =====  =====  ==============================================
+Port               Dir    Width  Function
+=================  =====  =====  ==============================================
+clk_i              in     1      Clock, 425 MHz
+rst_ni             in     1      Asynchronous reset, active low, released
+                                 synchronously to clk_i
+psel_i             in     1      APB4 select
+penable_i          in     1      APB4 enable
+pwrite_i           in     1      APB4 write
+paddr_i            in     12     APB4 byte address
+pwdata_i           in     32     APB4 write data
+pstrb_i            in     4      APB4 write strobes (ignored, every write is a
+                                 full word)
+pprot_i            in     3      APB4 protection (ignored)
+pready_o           out    1      APB4 ready
+prdata_o           out    32     APB4 read data
+pslverr_o          out    1      APB4 error, for an offset that is not mapped
+awid_o             out    4      AXI write ID, always 0
+awaddr_o           out    40     AXI write address, 16-byte aligned
+awlen_o            out    8      Beats minus one, 0 to 15
+awsize_o           out    3      Always 4 (16 bytes)
+awburst_o          out    2      Always INCR (01)
+awlock_o           out    1      Always 0
+awcache_o          out    4      Always 0011
+awprot_o           out    3      Always 000
+awqos_o            out    4      Always 0
+awregion_o         out    4      Always 0
+awvalid_o          out    1      Write address valid
+awready_i          in     1      Write address ready
+wdata_o            out    128    Write data
+wstrb_o            out    16     Write strobes
+wlast_o            out    1      Last beat of a burst
+wvalid_o           out    1      Write data valid
+wready_i           in     1      Write data ready
+bid_i              in     4      Write response ID (not checked)
+bresp_i            in     2      Write response
+bvalid_i           in     1      Write response valid
+bready_o           out    1      Write response ready
+arid_o             out    4      AXI read ID, always 0
+araddr_o           out    40     Read address, 16-byte aligned
+arlen_o            out    8      Beats minus one, 0 to 15
+arsize_o           out    3      Always 4
+arburst_o          out    2      Always INCR
+arlock_o           out    1      Always 0
+arcache_o          out    4      Always 0011
+arprot_o           out    3      Always 000
+arqos_o            out    4      Always 0
+arregion_o         out    4      Always 0
+arvalid_o          out    1      Read address valid
+arready_i          in     1      Read address ready
+rid_i              in     4      Read ID (not checked)
+rdata_i            in     128    Read data
+rresp_i            in     2      Read response
+rlast_i            in     1      Last beat of a burst
+rvalid_i           in     1      Read data valid
+rready_o           out    1      Read data ready
+irq_o              out    1      Interrupt, active high level
+=================  =====  =====  ==============================================
+
+2.1 AXI rules
+-------------
+
+Every burst is INCR with 16-byte beats, carries at most 16 beats and never
+crosses a 4-KB boundary. One ID is used in each direction, so read data and
+write responses return in issue order. At most 32 read bursts and at most 32
+write bursts are outstanding. W beats follow the order of their AW requests
+and can be presented before the matching AW handshake, as AXI allows. A
+response of SLVERR or DECERR is an error. EXOKAY is treated as OKAY. The
+block can hold rready_o low for a cycle between beats. bready_o is high
+whenever the block is out of reset.
+
+2.2 Reset
+---------
+
+rst_ni resets all control state. RAM contents are not reset and are never
+read before they are written within a job. While rst_ni is low no port
+accepts or starts a transfer: pready_o, awvalid_o, wvalid_o, bready_o,
+arvalid_o and rready_o are low and irq_o is low. Because AXI requires both
+ends of an interface to be reset together, rst_ni must be asserted together
+with the reset of the AXI subordinate, so that no response to a request
+issued before the reset reaches the block after it. An APB access whose
+setup phase is in the first cycle after rst_ni rises is served normally.
+
+3. Registers
+============
+
+The registers are 32 bits wide at the offsets below. An access to any other
+offset reads 0, writes nothing and completes with pslverr_o high. Writes to
+read-only registers are ignored without an error. Every access completes
+with no wait state.
+
+=======  ==============  ======  ==========================================
+Offset   Name            Access  Function
+=======  ==============  ======  ==========================================
+0x000    ID              RO      0x45555250
+0x004    VERSION         RO      0x00010000
+0x008    CTRL            RW      Enable and abort
+0x00C    STATUS          RO      Engine state
+0x010    RING_BASE_LO    RW      Ring base address, bits 31:7
+0x014    RING_BASE_HI    RW      Ring base address, bits 39:32 in bits 7:0
+0x018    RING_SIZE       RW      Number of descriptors in the ring
+0x01C    PROD_IDX        RW      Producer index, written by software
+0x020    CONS_IDX        RO      Consumer index, advanced by the block
+0x024    IRQ_STATUS      W1C     Interrupt causes
+0x028    IRQ_ENABLE      RW      Interrupt enables
+0x02C    ERR_ADDR_LO     RO      Address of the most recent error response
+0x030    ERR_ADDR_HI     RO      Bits 39:32 of that address in bits 7:0
+0x034    ERR_INFO        RO      Source and response of that error
+0x038    JOB_COUNT       RO      Descriptors completed since reset
+0x040    PERF_SAMPLES    RO      Samples accepted at the FFT input
+0x044    PERF_SPAN       RO      Cycles from the first to the last sample
+0x048    PERF_STALL      RO      Cycles of the Doppler CFAR stall
+0x04C    PERF_JOB        RO      Cycles of the most recent job
+=======  ==============  ======  ==========================================
+
+The fields are listed below. Every field not listed reads 0.
+
+=============  ======  =====  ======  ====================================
+Register       Bits    Reset  Access  Field
+=============  ======  =====  ======  ====================================
+CTRL           0       0      RW      ENABLE. The block starts descriptors
+                                      while it is set.
+CTRL           1       0      WO      ABORT. Writing 1 aborts the running
+                                      job. Reads 0.
+STATUS         0       0      RO      BUSY. A descriptor is being fetched,
+                                      run or completed.
+STATUS         1       0      RO      PENDING. PROD_IDX differs from
+                                      CONS_IDX.
+STATUS         2       0      RO      FLUSHING. A job is being ended early.
+RING_BASE_LO   31:7    0      RW      Ring base bits 31:7 (128-byte aligned)
+RING_BASE_HI   7:0     0      RW      Ring base bits 39:32
+RING_SIZE      12:0    0      RW      Descriptors in the ring, 2 to 4096
+PROD_IDX       11:0    0      RW      Index of the next free slot
+CONS_IDX       11:0    0      RO      Index of the next descriptor to run
+IRQ_STATUS     0       0      W1C     DONE. A descriptor with IRQ_EN set
+                                      completed.
+IRQ_STATUS     1       0      W1C     JOB_ERR. A descriptor completed with
+                                      a code other than OK.
+IRQ_STATUS     2       0      W1C     FETCH_ERR. A descriptor fetch
+                                      received an error response.
+IRQ_STATUS     3       0      W1C     CPL_ERR. A completion write received
+                                      an error response.
+IRQ_STATUS     4       0      W1C     PROD_ERR. PROD_IDX was written with a
+                                      value not below RING_SIZE.
+IRQ_ENABLE     4:0     0      RW      One enable per IRQ_STATUS bit
+ERR_ADDR_LO    31:0    0      RO      Address bits 31:0 of the error
+ERR_ADDR_HI    7:0     0      RO      Address bits 39:32 of the error
+ERR_INFO       1:0     0      RO      Response (2 SLVERR, 3 DECERR)
+ERR_INFO       6:4     0      RO      Source: 0 descriptor fetch, 1 data
+                                      read, 2 data write, 3 completion write
+ERR_INFO       8       0      RO      VALID. Set by the first error after
+                                      reset.
+JOB_COUNT      31:0    0      RO      Completions, wrapping
+PERF_SAMPLES   31:0    0      RO      See section 13
+PERF_SPAN      31:0    0      RO      See section 13
+PERF_STALL     31:0    0      RO      See section 13
+PERF_JOB       31:0    0      RO      See section 13
+=============  ======  =====  ======  ====================================
+
+irq_o is high while any IRQ_STATUS bit and its IRQ_ENABLE bit are both set.
+The ERR registers always hold the most recent error response of any source.
+The address reported for a read error is the 16-byte aligned address of the
+first beat that returned the error. The address reported for a write error
+is the AWADDR of the burst whose response was the error.
+
+3.1 Requests that meet
+----------------------
+
+The outcome wherever two requests meet on one register or resource is given
+below.
+
+=====================================================  ==========================================
+Case                                                   Outcome
+=====================================================  ==========================================
+PROD_IDX written while a descriptor is fetched or run  The running descriptor is not affected.
+                                                       The block compares PROD_IDX with CONS_IDX
+                                                       again after each completion.
+PROD_IDX written with a value of RING_SIZE or more     The write is ignored and PROD_ERR is set.
+RING_BASE or RING_SIZE written while ENABLE or BUSY    The write is ignored.
+RING_SIZE written while neither ENABLE nor BUSY        RING_SIZE takes the value, and PROD_IDX
+                                                       and CONS_IDX are cleared.
+ENABLE cleared while BUSY                              The running descriptor completes normally.
+                                                       No further descriptor is started.
+ABORT written while not BUSY                           No effect.
+ABORT written after the completion write is issued     No effect. The descriptor completes with
+                                                       the code it already had.
+ABORT written again during a flush                     No effect.
+Hardware sets an IRQ_STATUS bit in the cycle that      The bit stays set.
+software clears it
+Descriptor changed in memory while it runs             No effect, except that the block
+                                                       overwrites its status words at the end.
+=====================================================  ==========================================
+
+4. Descriptor ring
+==================
+
+The ring is an array of RING_SIZE descriptors of 128 bytes at RING_BASE.
+Software fills descriptors, then writes PROD_IDX with the index of the slot
+after the last filled one, modulo RING_SIZE. The ring holds at most
+RING_SIZE - 1 pending descriptors. While ENABLE is set and PROD_IDX differs
+from CONS_IDX, the block runs the descriptor at RING_BASE + 128·CONS_IDX.
+
+A descriptor is handled in these steps:
+
+1. The first 96 bytes are fetched as one burst of six beats.
+2. The fields are validated (section 6). A descriptor that fails is not run.
+3. The configuration is latched for the job. Per-job counters are cleared.
+4. If the Doppler pass is selected, the window table is read, then the
+   Doppler pass runs and every write of it is acknowledged.
+5. If the range pass is selected, it runs and every write of it is
+   acknowledged.
+6. The 32-byte completion status (section 7) is written at descriptor offset
+   0x60 as one burst of two beats, and its response is awaited.
+7. CONS_IDX advances by one, modulo RING_SIZE. JOB_COUNT increments. The
+   interrupt causes of the descriptor are set in IRQ_STATUS in the same
+   cycle.
+
+Jobs never overlap, so every write of a job is in memory before its
+completion status is written and before the next descriptor is fetched.
+
+5. Descriptor layout
+====================
+
+The descriptor is 24 words of configuration followed by 8 words of status.
+Reserved bits are ignored and should be written as 0. The words are listed
+below.
+
+======  =================  =============================================
+Offset  Word               Fields
+======  =================  =============================================
+0x00    CTRL               PASS 1:0, IRQ_EN 2, SNAP_EN 3, PEAK_EN 4,
+                           EDGE 5, COMBINE 7:6, FFT_LOG2 11:8,
+                           NCI_SHIFT 20:16
+0x04    GEOM               CHANNELS 8:0, STAGE_SCALE 24:16
+0x08    RANGE              RANGE_START 9:0, RANGE_COUNT 26:16
+0x0C    REPORT             REP_START 9:0, REP_COUNT 26:16
+0x10    REC_LIMIT          REC_LIMIT 19:0
+0x14    DCFAR              Doppler CFAR: P 6:0, G 11:8, NLOG2 13:12,
+                           MODE 18:16, K 27:20
+0x18    DSCALE             Doppler scale: M 15:0, E 20:16
+0x1C    RCFAR              Range CFAR, laid out as DCFAR
+0x20    RSCALE             Range two-sided scale: M 15:0, E 20:16
+0x24    RESCALE            Range edge scale: M 15:0, E 20:16, KE 30:24
+0x28    BASE_HI0           Bits 39:32 of CUBE_BASE 7:0, DC_BASE 15:8,
+                           PM_BASE 23:16, REC_BASE 31:24
+0x2C    BASE_HI1           Bits 39:32 of SNAP_BASE 7:0, WIN_BASE 15:8
+0x30    CUBE_BASE          Cube base, bits 31:0
+0x34    CUBE_CHIRP_STRIDE  Bytes between chirps of the cube
+0x38    CUBE_CHAN_STRIDE   Bytes between channels of the cube
+0x3C    DC_BASE            Doppler cube base, bits 31:0
+0x40    DC_RANGE_STRIDE    Bytes between range bins of the Doppler cube
+0x44    DC_CHAN_STRIDE     Bytes between channels of the Doppler cube
+0x48    PM_BASE            Power map base, bits 31:0
+0x4C    PM_ROW_STRIDE      Bytes between Doppler rows of the power map
+0x50    REC_BASE           Record buffer base, bits 31:0
+0x54    SNAP_BASE          Snapshot buffer base, bits 31:0
+0x58    SNAP_STRIDE        Bytes between snapshots
+0x5C    WIN_BASE           Window table base, bits 31:0
+0x60    STATUS             Written by the block (section 7)
+======  =================  =============================================
+
+The meaning and legal values of the fields are given below.
+
+============  ===========================================================
+Field         Meaning
+============  ===========================================================
+PASS          1 Doppler pass only, 2 range pass only, 3 both
+IRQ_EN        Set IRQ_STATUS.DONE when this descriptor completes
+SNAP_EN       Gather a channel snapshot for every record
+PEAK_EN       Confirm candidates as 3 by 3 local maxima (section 11.1)
+EDGE          Range-edge policy: 0 mirrored, 1 full side alone
+COMBINE       0 AND, 1 OR, 2 Doppler decision only, 3 range decision only
+FFT_LOG2      log2 of the FFT size D (5 to 9). The chirp count equals D.
+NCI_SHIFT     Right shift of the square-law power, 0 to 31
+CHANNELS      Virtual channels C, 1 to 256
+STAGE_SCALE   Bit s halves the output of FFT stage s (section 9.2)
+RANGE_START   First computed range bin
+RANGE_COUNT   Computed range bins R, 1 to 1024, RANGE_START + R at most 1024
+REP_START     First reported range bin
+REP_COUNT     Reported range bins, 0 to R
+REC_LIMIT     Maximum number of records written by the job
+P             Reference cells per side, 2 to 64
+G             Guard cells per side, 0 to 8
+NLOG2         log2 of the group size n for Sum-n (0 to 3)
+MODE          0 CA, 1 GO, 2 SO, 3 OS, 4 censored mean (CM), 5 Sum-n (SUM)
+K             Rank k for OS, CM and SUM
+M, E          Threshold scale M·2^(E-26), M unsigned 16 bits, E 0 to 31
+KE            Rank at a one-sided range edge for OS, CM and SUM
+============  ===========================================================
+
+6. Validation
+=============
+
+A descriptor is checked against the rules below, in the order given. The
+first rule that fails ends the descriptor with code CONFIG and the rule
+number in the status word. Such a descriptor makes no data access, so its
+only bus traffic is its fetch and its completion write. Rules on the Doppler
+CFAR apply only when the Doppler pass is selected, rules on the range CFAR
+only when the range pass is selected. D = 2^FFT_LOG2, R = RANGE_COUNT and,
+for each pass, W = P + G.
+
+====  ==========================================================================
+Rule  Condition for acceptance
+====  ==========================================================================
+1     PASS is not 0
+2     FFT_LOG2 is 5 to 9
+3     CHANNELS is 1 to 256
+4     RANGE_COUNT is 1 to 1024 and RANGE_START + RANGE_COUNT is at most 1024
+5     REP_START ≥ RANGE_START and REP_START + REP_COUNT ≤ RANGE_START + R
+6     CUBE_BASE, CUBE_CHIRP_STRIDE and CUBE_CHAN_STRIDE are multiples of 4.
+      DC_BASE, DC_RANGE_STRIDE, DC_CHAN_STRIDE, PM_BASE, PM_ROW_STRIDE,
+      REC_BASE, SNAP_BASE, SNAP_STRIDE and WIN_BASE are multiples of 16
+7     Doppler CFAR: P is 2 to 64, G is 0 to 8, MODE is 0 to 5, and for SUM
+      n divides P
+8     Doppler CFAR: 2W + 1 ≤ D
+9     Doppler CFAR: for OS and CM 1 ≤ K ≤ 2P, for SUM 1 ≤ K ≤ 2P/n
+10    Range CFAR: P is 2 to 64, G is 0 to 8, MODE is 0 to 5, and for SUM n
+      divides P
+11    Range CFAR: R ≥ 2W + 1
+12    Range CFAR: for OS and CM 1 ≤ K ≤ 2P, for SUM 1 ≤ K ≤ 2P/n
+13    Range CFAR with EDGE = 1: for OS and CM 1 ≤ KE ≤ P, for SUM
+      1 ≤ KE ≤ P/n
+====  ==========================================================================
+
+K and KE are not used in CA, GO and SO, and NLOG2 is used only in SUM. OS
+and CM always work on single cells.
+
+7. Completion status
+====================
+
+The block writes eight words at descriptor offset 0x60 when the descriptor
+ends, in one burst of two beats. The words are listed below.
+
+======  ===============  ======================================================
+Offset  Word             Fields
+======  ===============  ======================================================
+0x60    CPL              CODE 7:0, OVERFLOW 8, RULE 23:16, DONE 31 (always 1)
+0x64    REC_COUNT        Records counted (section 11.3)
+0x68    DROPPED          Detections dropped at the record limit, saturating
+0x6C    FFT_SAT          FFT and window saturations, saturating (section 9)
+0x70    NCI_SAT          Accumulator saturations, saturating (section 9.4)
+0x74    ERR_ADDR         Failing address bits 31:0
+0x78    ERR_INFO         Failing address bits 39:32 in 7:0, write 8,
+                         response 10:9
+0x7C    reserved         0
+======  ===============  ======================================================
+
+The codes are listed below.
+
+====  ========  ============================================================
+Code  Name      Meaning
+====  ========  ============================================================
+1     OK        The job ran to the end
+2     CONFIG    Validation failed; RULE gives the rule
+3     AXI       An error response was received; ERR_ADDR and ERR_INFO name
+                the first one
+4     ABORTED   Software aborted the job
+====  ========  ============================================================
+
+The counts are those of the job up to its end. For CONFIG they are 0. For
+ABORTED and AXI they depend on timing, except that REC_COUNT still obeys
+section 11.3. ERR_ADDR and ERR_INFO are 0 unless the code is AXI.
+
+8. Memory formats
+=================
+
+Every sample is a 32-bit element with I in bits 15:0 and Q in bits 31:16,
+both two's complement. Little-endian byte order is used throughout. The
+buffers of a job are listed below, with r an absolute range bin, m a chirp,
+k a Doppler bin and c a channel.
+
+=============  ===================================================  =========
+Buffer         Address of one element                               Access
+=============  ===================================================  =========
+Cube           CUBE_BASE + c·CUBE_CHAN_STRIDE + m·CUBE_CHIRP_STRIDE  read
+               + 4r
+Window table   WIN_BASE + 2m, 16-bit unsigned, 1.0 is 32768          read
+Doppler cube   DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4k   write,
+                                                                    gather
+Power map      PM_BASE + k·PM_ROW_STRIDE + 4r                        write or
+                                                                    read
+Records        REC_BASE + 16·i for record i                          write
+Snapshots      SNAP_BASE + i·SNAP_STRIDE + 4c for record i           write
+=============  ===================================================  =========
+
+The Doppler pass reads the cube only for r in the computed range, m from 0
+to D-1 and c from 0 to C-1, and writes the Doppler cube and the power map
+only for r in the computed range. The power-map word is the accumulated
+power in bits 30:0 and the Doppler decision in bit 31. The range pass reads
+the power map for the computed range and every Doppler bin, and reads the
+Doppler cube only for snapshots. Bytes of a partial beat outside the
+computed range are written with their strobes low.
+
+A record is 16 bytes, laid out as below.
+
+======  =====  ==========================================================
+Word    Bits   Field
+======  =====  ==========================================================
+0       9:0    Range bin r (absolute)
+0       24:16  Doppler bin k
+0       28     Doppler decision (bit 31 of the power-map word)
+0       29     Range decision
+0       30     One-sided range edge (EDGE = 1 only)
+0       31     Snapshot written
+1       30:0   Power x
+2       31:0   Noise statistic Z, bits 31:0
+3       5:0    Noise statistic Z, bits 37:32
+3       31:16  Threshold margin (section 10.6)
+======  =====  ==========================================================
+
+A snapshot holds the C Doppler-cube elements of the record's cell,
+channel 0 first, read from the Doppler cube in memory. The last beat of a
+snapshot is written with the strobes of its valid elements only.
+
+9. Doppler pass arithmetic
+==========================
+
+The arithmetic below is exact. The reference model must reproduce it bit
+for bit.
+
+Rounding is round half to even. For an integer v and a shift n ≥ 1, let
+q = floor(v / 2^n) and rem = v - q·2^n. The result is q + 1 when rem is
+greater than 2^(n-1), or when rem equals 2^(n-1) and q is odd. Otherwise it
+is q. A shift of 0 returns v. sat16(v) clips v to [-32768, 32767], and each
+clip of a real value (I or Q) increments the FFT saturation count.
+
+9.1 Window
+----------
+
+For the line of range bin r and channel c, the input sample of chirp m is
+x[m]. Both of its parts are multiplied by the window coefficient w[m] and
+rounded: a = sat16(rhe(x·w[m], 15)). With w[m] = 32768 the sample passes
+unchanged.
+
+9.2 FFT
+-------
+
+The FFT is a radix-2 decimation-in-time transform with D = 2^L points,
+L = FFT_LOG2, computed in place on an array A:
+
+1. A[p] = windowed x[bitrev_L(p)] for p = 0 to D-1, where bitrev_L reverses
+   the L low bits of p.
+2. For stage s = 0 to L-1, and for every p with bit s clear, let
+   q = p + 2^s and j = (p mod 2^s)·2^(8-s). With the twiddle T[j] = (c, d),
+   compute the exact complex product t = A[q]·T[j], that is
+   t.re = A[q].re·c - A[q].im·d and t.im = A[q].re·d + A[q].im·c. With
+   h = 14 + STAGE_SCALE[s], the new values are
+   A[p] = sat16(rhe(A[p]·2^14 + t, h)) and
+   A[q] = sat16(rhe(A[p]·2^14 - t, h)), each part separately, both from the
+   old A[p].
+3. The output is X[k] = A[k].
+
+The twiddle table has 256 entries, T[j] = (round(16384·cos(2πj/512)),
+round(-16384·sin(2πj/512))), rounded to the nearest integer (no entry is a
+tie). Stage s uses the same twiddles for every D, so a smaller FFT is the
+first L stages of the largest. STAGE_SCALE bits above L-1 are ignored.
+A full-scale tone needs STAGE_SCALE bits set in every used stage to avoid
+saturation.
+
+The FFT output of a line is produced as the pairs (X[k], X[k + D/2]) for
+k = 0 to D/2-1. This order is internal but fixes nothing visible at the
+ports.
+
+9.3 Doppler cube
+----------------
+
+Every output X[k] of line (r, c) is written as an element of the Doppler
+cube (section 8). The order in which the block writes the Doppler cube is
+free.
+
+9.4 Power and accumulation
+--------------------------
+
+For every output, p = (I² + Q²) >> NCI_SHIFT, truncated. For each cell
+(r, k), the accumulator starts at 0 and adds p of channel 0 to C-1 in turn.
+When a sum exceeds 2^31 - 1 it is replaced by 2^31 - 1 and the NCI
+saturation count increments. The result is the cell's power x(k, r), 31
+bits.
+
+10. CFAR
+========
+
+10.1 Window
+-----------
+
+For a cell under test (CUT) i in a line of cells, the window has P
+reference cells and G guard cells on each side. With W = P + G, the leading
+side is the cells i-W to i-G-1 and the lagging side is the cells i+G+1 to
+i+W. Each side holds P cells.
+
+In the Doppler pass the line is the D powers of one range bin, and indices
+are taken modulo D, so windows wrap across Doppler bin 0.
+
+In the range pass the line is the R powers of one Doppler row, indexed
+0 to R-1 from RANGE_START. Near the edges the window needs cells outside
+the line. With EDGE = 0 (mirrored) the line is extended so that the missing
+part of a window is taken from the opposite reference side: a cell at index
+-d, for d = 1 to W, is replaced by cell P + 2G + 1 - d, and a cell at index
+R - 1 + d by cell R - 2 - P - 2G + d. The CUT and its own guard cells
+therefore never enter its estimate. With EDGE = 1 (full side alone) the CUTs
+0 to W-1 use only their lagging side, the CUTs R-W to R-1 only their
+leading side, and the others both. One-sided CUTs use the edge rank KE and
+the edge scale of RESCALE. When R < 2W, a CUT that is both within W of the
+start and within W of the end uses the lagging side; validation rule 11
+prevents this case.
+
+10.2 Statistic
+--------------
+
+The statistic Z of a CUT is computed from its reference cells as below.
+Sums are exact. Z is at most 38 bits.
+
+=====  ===============================================  ==================================
+Mode   Two-sided Z                                      One-sided Z
+=====  ===============================================  ==================================
+CA     sum of both sides                                sum of the side
+GO     larger of the two side sums                      sum of the side
+SO     smaller of the two side sums                     sum of the side
+OS     K-th smallest of the 2P cells                    KE-th smallest of the P cells
+CM     sum of the K smallest of the 2P cells            sum of the KE smallest of the P
+                                                        cells
+SUM    sum of the K smallest of the 2P/n group sums     sum of the KE smallest of the P/n
+                                                        group sums of the side
+=====  ===============================================  ==================================
+
+These are the cell-averaging, greatest-of, smallest-of, ordered-statistic
+and censored mean-level detectors of the CFAR thesis (chapter on CFAR
+processors), and the ordered-sum detector of the Sum-CFAR paper (section on
+the proposed detector). For SUM each side is divided into P/n groups of n
+adjacent cells, counted from the outer end of the side (cells i-W to
+i-W+n-1 form the first leading group, cells i+G+1 to i+G+n the first
+lagging group). Equal values are legal everywhere. With K = p the result
+equals the CA sum.
+
+10.3 Threshold and decision
+---------------------------
+
+Each pass has a two-sided scale (DSCALE, RSCALE) and the range pass has an
+edge scale (RESCALE). With a scale of M·2^(E-26), a cell x is a detection of
+that pass exactly when x·2^26 > M·Z·2^E. The compare uses wide integers and
+drops no bit, so multiplying every cell of a line by 2^s never changes a
+decision while no cell exceeds 31 bits. For Sum-n, the scale is α/(k·n),
+with α the multiplier of the Sum-CFAR paper.
+
+10.4 Doppler decision
+---------------------
+
+The Doppler decision of cell (k, r) is the Doppler-pass decision of CUT k in
+the line of range bin r. It is stored in bit 31 of the power-map word.
+
+10.5 Combination
+----------------
+
+A range-pass CUT is a candidate when the combination of its Doppler
+decision d (bit 31 of its word) and its range decision g is true: d AND g
+for COMBINE = 0, d OR g for 1, d for 2 and g for 3.
+
+10.6 Margin
+-----------
+
+The margin is log2(x) - log2(threshold) in signed fixed point with 8
+fraction bits. For an integer v ≥ 1 let e = floor(log2 v), f the five bits
+below the leading one of v (v·2^5 / 2^e truncated, modulo 32), and
+Lq(v) = 256·e + LT[f], with the table below
+(LT[f] = round(256·log2(1 + f/32))).
+
+.. code-block:: text
+
+   f      0    1    2    3    4    5    6    7    8    9   10   11   12   13   14   15
+   LT     0   11   22   33   44   54   63   73   82   92  100  109  118  126  134  142
+   f     16   17   18   19   20   21   22   23   24   25   26   27   28   29   30   31
+   LT   150  157  165  172  179  186  193  200  207  213  220  226  232  238  244  250
+
+With the scale of the CUT, the margin is -32768 when x = 0, 32767 when
+M·Z = 0, and otherwise Lq(x) - Lq(M·Z) - 256·(E - 26), clipped to
+[-32768, 32767].
+
+11. Detections
+==============
+
+11.1 Peak confirmation
+----------------------
+
+With PEAK_EN = 0 every candidate is a detection. With PEAK_EN = 1 a
+candidate at (k, r) is a detection when its power is strictly greater than
+the powers of (k-1, r-1), (k-1, r), (k-1, r+1) and (k, r-1), and greater
+than or equal to the powers of (k, r+1), (k+1, r-1), (k+1, r) and
+(k+1, r+1). Doppler neighbours wrap modulo D. Range neighbours outside the
+computed range are absent and always pass. Powers are bits 30:0 of the
+power-map words. Of two equal neighbours exactly one can survive.
+
+11.2 Reported range and record limit
+------------------------------------
+
+Detections outside [REP_START, REP_START + REP_COUNT) are discarded and not
+counted anywhere. The others are numbered in (Doppler, range) order, that is
+by k first and then by r, from 0. Detection i is written as record i when
+i < REC_LIMIT. A detection with i ≥ REC_LIMIT is dropped: it sets
+OVERFLOW and increments DROPPED, and no memory is written for it. With
+SNAP_EN = 1 the snapshot of record i is written before the record.
+
+11.3 Record count
+-----------------
+
+REC_COUNT is the number of records, from record 0 upwards, whose record
+write and, with SNAP_EN = 1, whose snapshot reads and snapshot write were
+all acknowledged without error. It stops at the first record that fails.
+Memory beyond the counted records is undefined after an error or an abort.
+
+12. Errors, abort and flush
+===========================
+
+The events that end a descriptor early are listed below.
+
+===============================================  ==============================================
+Event                                            Action
+===============================================  ==============================================
+Validation fails                                 No data access. Completion with CONFIG. The
+                                                 next descriptor runs.
+SLVERR or DECERR on a data read or write of a    Flush. Completion with AXI and the first
+job (window table, cube, power map, snapshot     failing address. The next descriptor runs.
+gather, Doppler cube, power map, snapshot or
+record write)
+Abort while BUSY and before the completion      Flush. Completion with ABORTED, or with AXI
+write is issued                                  if an error response of the job arrives
+                                                 before the completion write. The next
+                                                 descriptor runs while ENABLE is set.
+Error response on the descriptor fetch           The error is recorded in the ERR registers.
+                                                 A completion with AXI and the fetch address
+                                                 is written to the descriptor's status words.
+                                                 CONS_IDX advances, FETCH_ERR and JOB_ERR are
+                                                 set and the next descriptor runs.
+Error response on the completion write           The error is recorded in the ERR registers.
+                                                 CONS_IDX advances, CPL_ERR is set and the
+                                                 next descriptor runs.
+===============================================  ==============================================
+
+Any data error response received before the completion write gives code AXI
+with the first failing address, whether an abort came before it or after
+it. Of several errors the first received is reported. A descriptor whose
+fetch failed is treated as having IRQ_EN clear.
+
+A flush ends a job early. No unit starts new work. Outstanding reads are
+completed on the bus and their data discarded. Every write burst whose
+address was issued is completed with its data, and every response is
+collected. Only then is the completion written, so an error or abort that
+arrives while writes are outstanding still completes the descriptor exactly
+once. Writes of the job that were not yet issued are dropped.
+
+13. Performance counters
+========================
+
+The counters below are updated by every job that runs a Doppler pass and
+hold their value until the next one. They are read over APB.
+
+============  ================================================================
+Register      Value
+============  ================================================================
+PERF_SAMPLES  Complex samples accepted at the FFT input in the Doppler pass
+PERF_SPAN     Cycles from the first to the last accepted sample, inclusive
+PERF_STALL    Cycles in the Doppler pass in which FFT output was held because
+              the accumulator region was still in use by the Doppler CFAR
+              sweep or the power-map write-out
+PERF_JOB      Cycles from the descriptor fetch to the completion response of
+              the most recent descriptor (updated by every descriptor)
+============  ================================================================
+
+The FFT input rate is PERF_SAMPLES / (2·PERF_SPAN), against two samples per
+cycle.

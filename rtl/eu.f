@@ -1,0 +1,18 @@
++incdir+rtl/common
+rtl/common/eu_fifo.sv
+rtl/common/eu_skid.sv
+rtl/common/eu_rr_arb.sv
+rtl/common/eu_ram_1rw.sv
+rtl/common/eu_ram_1r1w.sv
+rtl/eu_pkg.sv
+-f rtl/job/job.f
+-f rtl/rd/rd.f
+-f rtl/wr/wr.f
+-f rtl/ct/ct.f
+-f rtl/fft/fft.f
+-f rtl/nci/nci.f
+-f rtl/cfe/cfe.f
+-f rtl/thr/thr.f
+-f rtl/pk/pk.f
+-f rtl/det/det.f
+rtl/eu_top.sv

@@ -1,0 +1,530 @@
+// =============================================================================
+// eu_top.sv : Eupen-RSP radar detection block
+// =============================================================================
+
+module eu_top
+  import eu_pkg::*;
+(
+  input  logic                clk_i,
+  input  logic                rst_ni,
+
+  // APB4 subordinate
+  input  logic                psel_i,
+  input  logic                penable_i,
+  input  logic                pwrite_i,
+  input  logic [ApbAddrW-1:0] paddr_i,
+  input  logic [ApbDataW-1:0] pwdata_i,
+  input  logic [3:0]          pstrb_i,
+  input  logic [2:0]          pprot_i,
+  output logic                pready_o,
+  output logic [ApbDataW-1:0] prdata_o,
+  output logic                pslverr_o,
+
+  // AXI4 manager, write address
+  output logic [AxiIdW-1:0]   awid_o,
+  output logic [AxiAddrW-1:0] awaddr_o,
+  output logic [AxiLenW-1:0]  awlen_o,
+  output logic [2:0]          awsize_o,
+  output logic [1:0]          awburst_o,
+  output logic                awlock_o,
+  output logic [3:0]          awcache_o,
+  output logic [2:0]          awprot_o,
+  output logic [3:0]          awqos_o,
+  output logic [3:0]          awregion_o,
+  output logic                awvalid_o,
+  input  logic                awready_i,
+
+  // AXI4 manager, write data
+  output logic [AxiDataW-1:0] wdata_o,
+  output logic [AxiStrbW-1:0] wstrb_o,
+  output logic                wlast_o,
+  output logic                wvalid_o,
+  input  logic                wready_i,
+
+  // AXI4 manager, write response
+  input  logic [AxiIdW-1:0]   bid_i,
+  input  logic [1:0]          bresp_i,
+  input  logic                bvalid_i,
+  output logic                bready_o,
+
+  // AXI4 manager, read address
+  output logic [AxiIdW-1:0]   arid_o,
+  output logic [AxiAddrW-1:0] araddr_o,
+  output logic [AxiLenW-1:0]  arlen_o,
+  output logic [2:0]          arsize_o,
+  output logic [1:0]          arburst_o,
+  output logic                arlock_o,
+  output logic [3:0]          arcache_o,
+  output logic [2:0]          arprot_o,
+  output logic [3:0]          arqos_o,
+  output logic [3:0]          arregion_o,
+  output logic                arvalid_o,
+  input  logic                arready_i,
+
+  // AXI4 manager, read data
+  input  logic [AxiIdW-1:0]   rid_i,
+  input  logic [AxiDataW-1:0] rdata_i,
+  input  logic [1:0]          rresp_i,
+  input  logic                rlast_i,
+  input  logic                rvalid_i,
+  output logic                rready_o,
+
+  output logic                irq_o
+);
+
+  // ===========================================================================
+  // Job control
+  // ===========================================================================
+
+  cfg_t                  cfg;
+  logic                  job_start;
+  logic                  win_start;
+  logic                  win_done;
+  logic                  dop_start;
+  logic                  dop_done;
+  logic                  rng_start;
+  logic                  rng_done;
+  logic                  range_pass;
+  logic                  flush;
+  logic                  units_idle;
+  logic                  rd_idle;
+  logic                  wr_idle;
+  logic [SatCntW-1:0]    fft_sat;
+  logic [SatCntW-1:0]    nci_sat;
+  logic [RecLimitW-1:0]  rec_count;
+  logic [31:0]           dropped;
+  logic                  overflow;
+  logic                  fft_in_fire;
+  logic                  dcfar_stall;
+
+  logic                  ct_busy;
+  logic                  fft_busy;
+  logic                  nci_busy;
+  logic                  cfe_busy;
+  logic                  thr_busy;
+  logic                  pk_busy;
+  logic                  det_busy;
+
+  // ===========================================================================
+  // Read engine clients
+  // ===========================================================================
+
+  logic     [RdClients-1:0] rd_cmd_valid;
+  logic     [RdClients-1:0] rd_cmd_ready;
+  rd_cmd_t  [RdClients-1:0] rd_cmd;
+  logic     [RdClients-1:0] rd_rsv_valid;
+  logic     [RdClients-1:0] rd_rsv_ready;
+  rd_rsv_t  [RdClients-1:0] rd_rsv;
+  logic     [RdClients-1:0] rd_data_valid;
+  rd_beat_t                 rd_data;
+  logic                     rd_err_valid;
+  axi_err_t                 rd_err;
+
+  // ===========================================================================
+  // Write engine clients
+  // ===========================================================================
+
+  logic     [WrClients-1:0] wr_cmd_valid;
+  logic     [WrClients-1:0] wr_cmd_ready;
+  wr_cmd_t  [WrClients-1:0] wr_cmd;
+  logic     [WrClients-1:0] wr_beat_valid;
+  logic     [WrClients-1:0] wr_beat_ready;
+  wr_beat_t [WrClients-1:0] wr_beat;
+  logic     [WrClients-1:0] wr_ack_valid;
+  logic                     wr_ack_err;
+  logic                     wr_err_valid;
+  axi_err_t                 wr_err;
+
+  // ===========================================================================
+  // Data streams
+  // ===========================================================================
+
+  logic     fft_in_valid;
+  logic     fft_in_ready;
+  fft_in_t  fft_in;
+  logic     fft_out_valid;
+  logic     fft_out_ready;
+  fft_out_t fft_out;
+
+  logic     nci_cfe_valid;
+  logic     nci_cfe_ready;
+  cfe_in_t  nci_cfe;
+  logic     pk_cfe_valid;
+  logic     pk_cfe_ready;
+  cfe_in_t  pk_cfe;
+  logic     cfe_in_valid;
+  logic     cfe_in_ready;
+  cfe_in_t  cfe_in;
+  logic     cfe_out_valid;
+  logic     cfe_out_ready;
+  cfe_out_t cfe_out;
+
+  logic     dec_valid;
+  logic     dec_ready;
+  dop_dec_t dec;
+  logic     cand_valid;
+  logic     cand_ready;
+  cand_t    cand;
+  logic     det_valid;
+  logic     det_ready;
+  det_t     det;
+
+  // ===========================================================================
+  // Estimator source, by pass
+  // ===========================================================================
+
+  assign cfe_in_valid  = range_pass ? pk_cfe_valid : nci_cfe_valid;
+  assign cfe_in        = range_pass ? pk_cfe : nci_cfe;
+  assign pk_cfe_ready  = range_pass & cfe_in_ready;
+  assign nci_cfe_ready = ~range_pass & cfe_in_ready;
+
+  assign units_idle = rd_idle & wr_idle & ~ct_busy & ~fft_busy & ~nci_busy & ~cfe_busy
+                    & ~thr_busy & ~pk_busy & ~det_busy;
+
+  // ===========================================================================
+  // Job control, registers and ring
+  // ===========================================================================
+
+  eu_job u_job (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .psel_i            (psel_i),
+    .penable_i         (penable_i),
+    .pwrite_i          (pwrite_i),
+    .paddr_i           (paddr_i),
+    .pwdata_i          (pwdata_i),
+    .pstrb_i           (pstrb_i),
+    .pprot_i           (pprot_i),
+    .pready_o          (pready_o),
+    .prdata_o          (prdata_o),
+    .pslverr_o         (pslverr_o),
+    .irq_o             (irq_o),
+    .desc_cmd_valid_o  (rd_cmd_valid[RdDesc]),
+    .desc_cmd_ready_i  (rd_cmd_ready[RdDesc]),
+    .desc_cmd_o        (rd_cmd[RdDesc]),
+    .desc_rsv_valid_i  (rd_rsv_valid[RdDesc]),
+    .desc_rsv_ready_o  (rd_rsv_ready[RdDesc]),
+    .desc_rsv_i        (rd_rsv[RdDesc]),
+    .desc_data_valid_i (rd_data_valid[RdDesc]),
+    .desc_data_i       (rd_data),
+    .cpl_cmd_valid_o   (wr_cmd_valid[WrCpl]),
+    .cpl_cmd_ready_i   (wr_cmd_ready[WrCpl]),
+    .cpl_cmd_o         (wr_cmd[WrCpl]),
+    .cpl_beat_valid_o  (wr_beat_valid[WrCpl]),
+    .cpl_beat_ready_i  (wr_beat_ready[WrCpl]),
+    .cpl_beat_o        (wr_beat[WrCpl]),
+    .cpl_ack_valid_i   (wr_ack_valid[WrCpl]),
+    .cpl_ack_err_i     (wr_ack_err),
+    .rd_err_valid_i    (rd_err_valid),
+    .rd_err_i          (rd_err),
+    .wr_err_valid_i    (wr_err_valid),
+    .wr_err_i          (wr_err),
+    .cfg_o             (cfg),
+    .job_start_o       (job_start),
+    .win_start_o       (win_start),
+    .win_done_i        (win_done),
+    .dop_start_o       (dop_start),
+    .dop_done_i        (dop_done),
+    .rng_start_o       (rng_start),
+    .rng_done_i        (rng_done),
+    .range_pass_o      (range_pass),
+    .flush_o           (flush),
+    .units_idle_i      (units_idle),
+    .rd_idle_i         (rd_idle),
+    .wr_idle_i         (wr_idle),
+    .fft_sat_i         (fft_sat),
+    .nci_sat_i         (nci_sat),
+    .rec_count_i       (rec_count),
+    .dropped_i         (dropped),
+    .overflow_i        (overflow),
+    .fft_in_fire_i     (fft_in_fire),
+    .dcfar_stall_i     (dcfar_stall)
+  );
+
+  // ===========================================================================
+  // AXI read engine
+  // ===========================================================================
+
+  eu_rd u_rd (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (flush),
+    .arid_o       (arid_o),
+    .araddr_o     (araddr_o),
+    .arlen_o      (arlen_o),
+    .arsize_o     (arsize_o),
+    .arburst_o    (arburst_o),
+    .arlock_o     (arlock_o),
+    .arcache_o    (arcache_o),
+    .arprot_o     (arprot_o),
+    .arqos_o      (arqos_o),
+    .arregion_o   (arregion_o),
+    .arvalid_o    (arvalid_o),
+    .arready_i    (arready_i),
+    .rid_i        (rid_i),
+    .rdata_i      (rdata_i),
+    .rresp_i      (rresp_i),
+    .rlast_i      (rlast_i),
+    .rvalid_i     (rvalid_i),
+    .rready_o     (rready_o),
+    .cmd_valid_i  (rd_cmd_valid),
+    .cmd_ready_o  (rd_cmd_ready),
+    .cmd_i        (rd_cmd),
+    .rsv_valid_o  (rd_rsv_valid),
+    .rsv_ready_i  (rd_rsv_ready),
+    .rsv_o        (rd_rsv),
+    .data_valid_o (rd_data_valid),
+    .data_o       (rd_data),
+    .err_valid_o  (rd_err_valid),
+    .err_o        (rd_err),
+    .idle_o       (rd_idle)
+  );
+
+  // ===========================================================================
+  // AXI write engine
+  // ===========================================================================
+
+  eu_wr u_wr (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (flush),
+    .awid_o       (awid_o),
+    .awaddr_o     (awaddr_o),
+    .awlen_o      (awlen_o),
+    .awsize_o     (awsize_o),
+    .awburst_o    (awburst_o),
+    .awlock_o     (awlock_o),
+    .awcache_o    (awcache_o),
+    .awprot_o     (awprot_o),
+    .awqos_o      (awqos_o),
+    .awregion_o   (awregion_o),
+    .awvalid_o    (awvalid_o),
+    .awready_i    (awready_i),
+    .wdata_o      (wdata_o),
+    .wstrb_o      (wstrb_o),
+    .wlast_o      (wlast_o),
+    .wvalid_o     (wvalid_o),
+    .wready_i     (wready_i),
+    .bid_i        (bid_i),
+    .bresp_i      (bresp_i),
+    .bvalid_i     (bvalid_i),
+    .bready_o     (bready_o),
+    .cmd_valid_i  (wr_cmd_valid),
+    .cmd_ready_o  (wr_cmd_ready),
+    .cmd_i        (wr_cmd),
+    .beat_valid_i (wr_beat_valid),
+    .beat_ready_o (wr_beat_ready),
+    .beat_i       (wr_beat),
+    .ack_valid_o  (wr_ack_valid),
+    .ack_err_o    (wr_ack_err),
+    .err_valid_o  (wr_err_valid),
+    .err_o        (wr_err),
+    .idle_o       (wr_idle)
+  );
+
+  // ===========================================================================
+  // Corner turn
+  // ===========================================================================
+
+  eu_ct u_ct (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg),
+    .start_i      (dop_start),
+    .flush_i      (flush),
+    .cmd_valid_o  (rd_cmd_valid[RdTile]),
+    .cmd_ready_i  (rd_cmd_ready[RdTile]),
+    .cmd_o        (rd_cmd[RdTile]),
+    .rsv_valid_i  (rd_rsv_valid[RdTile]),
+    .rsv_ready_o  (rd_rsv_ready[RdTile]),
+    .rsv_i        (rd_rsv[RdTile]),
+    .data_valid_i (rd_data_valid[RdTile]),
+    .data_i       (rd_data),
+    .out_valid_o  (fft_in_valid),
+    .out_ready_i  (fft_in_ready),
+    .out_o        (fft_in),
+    .busy_o       (ct_busy)
+  );
+
+  // ===========================================================================
+  // Window and Doppler FFT
+  // ===========================================================================
+
+  eu_fft u_fft (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg),
+    .job_start_i       (job_start),
+    .win_start_i       (win_start),
+    .win_done_o        (win_done),
+    .flush_i           (flush),
+    .win_cmd_valid_o   (rd_cmd_valid[RdWindow]),
+    .win_cmd_ready_i   (rd_cmd_ready[RdWindow]),
+    .win_cmd_o         (rd_cmd[RdWindow]),
+    .win_rsv_valid_i   (rd_rsv_valid[RdWindow]),
+    .win_rsv_ready_o   (rd_rsv_ready[RdWindow]),
+    .win_rsv_i         (rd_rsv[RdWindow]),
+    .win_data_valid_i  (rd_data_valid[RdWindow]),
+    .win_data_i        (rd_data),
+    .in_valid_i        (fft_in_valid),
+    .in_ready_o        (fft_in_ready),
+    .in_i              (fft_in),
+    .out_valid_o       (fft_out_valid),
+    .out_ready_i       (fft_out_ready),
+    .out_o             (fft_out),
+    .dc_cmd_valid_o    (wr_cmd_valid[WrDc]),
+    .dc_cmd_ready_i    (wr_cmd_ready[WrDc]),
+    .dc_cmd_o          (wr_cmd[WrDc]),
+    .dc_beat_valid_o   (wr_beat_valid[WrDc]),
+    .dc_beat_ready_i   (wr_beat_ready[WrDc]),
+    .dc_beat_o         (wr_beat[WrDc]),
+    .dc_ack_valid_i    (wr_ack_valid[WrDc]),
+    .dc_ack_err_i      (wr_ack_err),
+    .in_fire_o         (fft_in_fire),
+    .sat_count_o       (fft_sat),
+    .busy_o            (fft_busy)
+  );
+
+  // ===========================================================================
+  // Channel integration and Doppler CFAR sweep
+  // ===========================================================================
+
+  eu_nci u_nci (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg),
+    .job_start_i     (job_start),
+    .start_i         (dop_start),
+    .flush_i         (flush),
+    .in_valid_i      (fft_out_valid),
+    .in_ready_o      (fft_out_ready),
+    .in_i            (fft_out),
+    .cfe_valid_o     (nci_cfe_valid),
+    .cfe_ready_i     (nci_cfe_ready),
+    .cfe_o           (nci_cfe),
+    .dec_valid_i     (dec_valid),
+    .dec_ready_o     (dec_ready),
+    .dec_i           (dec),
+    .pm_cmd_valid_o  (wr_cmd_valid[WrPm]),
+    .pm_cmd_ready_i  (wr_cmd_ready[WrPm]),
+    .pm_cmd_o        (wr_cmd[WrPm]),
+    .pm_beat_valid_o (wr_beat_valid[WrPm]),
+    .pm_beat_ready_i (wr_beat_ready[WrPm]),
+    .pm_beat_o       (wr_beat[WrPm]),
+    .pm_ack_valid_i  (wr_ack_valid[WrPm]),
+    .pm_ack_err_i    (wr_ack_err),
+    .done_o          (dop_done),
+    .sat_count_o     (nci_sat),
+    .stall_o         (dcfar_stall),
+    .busy_o          (nci_busy)
+  );
+
+  // ===========================================================================
+  // CFAR estimator
+  // ===========================================================================
+
+  eu_cfe u_cfe (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg),
+    .range_pass_i (range_pass),
+    .flush_i      (flush),
+    .in_valid_i   (cfe_in_valid),
+    .in_ready_o   (cfe_in_ready),
+    .in_i         (cfe_in),
+    .out_valid_o  (cfe_out_valid),
+    .out_ready_i  (cfe_out_ready),
+    .out_o        (cfe_out),
+    .busy_o       (cfe_busy)
+  );
+
+  // ===========================================================================
+  // Threshold and pass combination
+  // ===========================================================================
+
+  eu_thr u_thr (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg),
+    .range_pass_i (range_pass),
+    .flush_i      (flush),
+    .in_valid_i   (cfe_out_valid),
+    .in_ready_o   (cfe_out_ready),
+    .in_i         (cfe_out),
+    .dec_valid_o  (dec_valid),
+    .dec_ready_i  (dec_ready),
+    .dec_o        (dec),
+    .cand_valid_o (cand_valid),
+    .cand_ready_i (cand_ready),
+    .cand_o       (cand),
+    .busy_o       (thr_busy)
+  );
+
+  // ===========================================================================
+  // Range-pass feed and peak confirmation
+  // ===========================================================================
+
+  eu_pk u_pk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg),
+    .start_i      (rng_start),
+    .flush_i      (flush),
+    .cmd_valid_o  (rd_cmd_valid[RdRow]),
+    .cmd_ready_i  (rd_cmd_ready[RdRow]),
+    .cmd_o        (rd_cmd[RdRow]),
+    .rsv_valid_i  (rd_rsv_valid[RdRow]),
+    .rsv_ready_o  (rd_rsv_ready[RdRow]),
+    .rsv_i        (rd_rsv[RdRow]),
+    .data_valid_i (rd_data_valid[RdRow]),
+    .data_i       (rd_data),
+    .cfe_valid_o  (pk_cfe_valid),
+    .cfe_ready_i  (pk_cfe_ready),
+    .cfe_o        (pk_cfe),
+    .cand_valid_i (cand_valid),
+    .cand_ready_o (cand_ready),
+    .cand_i       (cand),
+    .det_valid_o  (det_valid),
+    .det_ready_i  (det_ready),
+    .det_o        (det),
+    .busy_o       (pk_busy)
+  );
+
+  // ===========================================================================
+  // Detection records and snapshots
+  // ===========================================================================
+
+  eu_det u_det (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg),
+    .job_start_i      (job_start),
+    .start_i          (rng_start),
+    .flush_i          (flush),
+    .det_valid_i      (det_valid),
+    .det_ready_o      (det_ready),
+    .det_i            (det),
+    .cmd_valid_o      (rd_cmd_valid[RdGather]),
+    .cmd_ready_i      (rd_cmd_ready[RdGather]),
+    .cmd_o            (rd_cmd[RdGather]),
+    .rsv_valid_i      (rd_rsv_valid[RdGather]),
+    .rsv_ready_o      (rd_rsv_ready[RdGather]),
+    .rsv_i            (rd_rsv[RdGather]),
+    .data_valid_i     (rd_data_valid[RdGather]),
+    .data_i           (rd_data),
+    .wr_cmd_valid_o   (wr_cmd_valid[WrDet]),
+    .wr_cmd_ready_i   (wr_cmd_ready[WrDet]),
+    .wr_cmd_o         (wr_cmd[WrDet]),
+    .wr_beat_valid_o  (wr_beat_valid[WrDet]),
+    .wr_beat_ready_i  (wr_beat_ready[WrDet]),
+    .wr_beat_o        (wr_beat[WrDet]),
+    .wr_ack_valid_i   (wr_ack_valid[WrDet]),
+    .wr_ack_err_i     (wr_ack_err),
+    .done_o           (rng_done),
+    .rec_count_o      (rec_count),
+    .dropped_o        (dropped),
+    .overflow_o       (overflow),
+    .busy_o           (det_busy)
+  );
+
+endmodule
