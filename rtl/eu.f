@@ -1,10 +1,10 @@
 +incdir+rtl/common
+rtl/eu_pkg.sv
+rtl/common/eu_ram_1rw.sv
+rtl/common/eu_ram_1r1w.sv
 rtl/common/eu_fifo.sv
 rtl/common/eu_skid.sv
 rtl/common/eu_rr_arb.sv
-rtl/common/eu_ram_1rw.sv
-rtl/common/eu_ram_1r1w.sv
-rtl/eu_pkg.sv
 -f rtl/job/job.f
 -f rtl/rd/rd.f
 -f rtl/wr/wr.f

@@ -361,7 +361,7 @@ package eu_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [PowerW-1:0] cell;
+    logic [PowerW-1:0] power;
     logic              dflag;     // Doppler decision carried in bit 31
     logic [RangeW-1:0] idx;       // Doppler bin or range index in the row
     side_e             side;      // sides used by the CUT at this position
@@ -370,7 +370,7 @@ package eu_pkg;
   } cfe_in_t;
 
   typedef struct packed {
-    logic [PowerW-1:0] cell;
+    logic [PowerW-1:0] power;
     logic              dflag;
     logic [ZW-1:0]     z;
     side_e             side;

@@ -1,0 +1,30 @@
+// =============================================================================
+// lint_waivers.vlt : Verilator waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// =============================================================================
+// Design
+// =============================================================================
+
+// The assertion macros use rst_ni in disable iff, which Verilator counts as a
+// synchronous use of the asynchronous reset. No logic uses rst_ni that way.
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
+
+// =============================================================================
+// Testbench
+// =============================================================================
+
+// Reference models in clocked testbench processes update with blocking
+// assignments on purpose, so the checks that follow in the same process see
+// the new state.
+lint_off -rule BLKSEQ -file "dv/*"
+lint_off -rule BLKSEQ -file "*/dv/*"
+
+// =============================================================================
+// ASAP7 macro models
+// =============================================================================
+
+// The module names are the platform's macro names, and one file holds them all.
+lint_off -rule DECLFILENAME -file "*syn/asap7_macros.sv"
