@@ -12,6 +12,12 @@
 // synchronous use of the asynchronous reset. No logic uses rst_ni that way.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 
+// The package holds every shared constant and decoder. A unit uses only some
+// of them, and the decoders read whole descriptor words of which some bits are
+// reserved.
+lint_off -rule UNUSEDPARAM -file "*rtl/eu_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eu_pkg.sv"
+
 // =============================================================================
 // Testbench
 // =============================================================================

@@ -215,7 +215,7 @@ module eu_fifo #(
   `EU_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `EU_ASSERT_KNOWN(out_ready_known, out_ready_i)
   `EU_ASSERT_KNOWN(flush_known, flush_i)
-  `EU_ASSERT(count_bounded, count_q <= Full)
+  `EU_ASSERT(count_bounded, 32'(count_q) <= Depth)
   `EU_ASSERT(no_push_when_full, in_valid_i && (count_q == Full) |-> !push)
   `EU_ASSERT(no_pop_when_empty, (count_q == '0) |-> !pop)
   `EU_ASSERT_STABLE_HS(in_stable, in_valid_i, in_ready_o || flush_i, in_data_i)

@@ -1,0 +1,267 @@
+.. =============================================================================
+.. architecture.rst : Eupen-RSP microarchitecture
+.. =============================================================================
+
+##########################
+Eupen-RSP microarchitecture
+##########################
+
+1. Design
+=========
+
+Eupen-RSP is built from ten units around two AXI engines. The Doppler pass
+streams the cube through the corner turn, the FFT and the channel
+integrator, and the range pass streams the power map through the line
+buffer, the shared estimator and the peak check. One job runs at a time, and
+eu_job sequences its passes. The block has one clock domain at 425 MHz and
+one asynchronous active-low reset.
+
+The data flow is shown below.
+
+.. code-block:: text
+
+               APB4 --> eu_job --> irq_o
+                          |  shadow config, pass control, flush
+      AXI R --> eu_rd --+--> eu_ct --> eu_fft --+--> eu_nci <-----------+
+                        |    (window table) ^   |      | line stream    | Doppler
+                        |                   |   |      v                | decisions
+                        +--> eu_pk --- row stream --> eu_cfe --> eu_thr-+
+                        |     ^ |                                  | candidates
+                        |     | +<---------------------------------+
+                        |     v confirmed detections
+                        +--> eu_det --+
+      AXI AW/W/B <-- eu_wr <----------+-- Doppler cube (eu_fft), power map (eu_nci),
+                                          records and snapshots (eu_det),
+                                          completion (eu_job)
+
+The units are listed below.
+
+=======  =====================================================================
+Unit     Function
+=======  =====================================================================
+eu_job   APB4 registers, ring, descriptor fetch and validation, shadow
+         configuration, sequencing, abort and flush, completion, interrupt
+eu_rd    AXI read engine: 3-D strided fetch, gather, 32 outstanding bursts,
+         lane realignment, per-client routing
+eu_wr    AXI write engine: per-client bursts, write-data FIFO, 32 outstanding
+         bursts, response counting, failing address
+eu_ct    Corner-turn buffer of 16 range bins by 512 chirps, single-buffered
+         with address rotation
+eu_fft   Window multiply, 2-parallel radix-2 FFT of 32 to 512 points,
+         per-stage scaling, Doppler-cube writer
+eu_nci   Square law, tile accumulator, Doppler CFAR sweep, power-map write-out
+eu_cfe   CFAR estimator shared by both passes: window, side sums, sorted
+         group-sum lists
+eu_thr   Exact threshold compare, edge scale, pass combination, margin
+eu_pk    Power-map row fetch, three-row line buffer, estimator feed, 3 by 3
+         peak confirmation
+eu_det   Reported-range filter, record limit, snapshot gather, record writes
+=======  =====================================================================
+
+2. Unit interfaces
+==================
+
+Every unit interface is a valid/ready stream or a command and response pair
+of packed structs from eu_pkg. A payload is held stable while valid is high
+and ready is low.
+
+2.1 Job control
+---------------
+
+eu_job broadcasts the shadow configuration and a set of pulses. job_start
+clears the per-job counters. win_start asks eu_fft to load the window table
+and win_done reports it loaded. dop_start starts eu_ct and eu_nci, and
+eu_nci reports dop_done when its last power-map write has been handed to
+eu_wr. range_pass is high through the range pass and selects the estimator
+source and the parameter set. rng_start starts eu_pk and eu_det, and eu_det
+reports rng_done. Between passes and before the completion eu_job waits
+until eu_wr has collected every write response.
+
+flush is a level. While it is high every unit drops its queued work and
+lowers busy_o once idle. eu_rd drains its outstanding reads and discards
+their data, and eu_wr completes every burst whose address it issued. eu_job
+holds flush until every unit is idle.
+
+2.2 Read engine
+---------------
+
+A read client sends a three-dimensional fetch command of 4-byte elements.
+Before each burst eu_rd presents a reservation with the number of useful
+elements the burst carries, and the client accepts it only when it has room.
+Read data is then pushed to the client without back-pressure, so the corner
+turn needs no separate read-data FIFO. Each run is fetched with INCR bursts
+from the 16-byte aligned address at or below its start, split only at 16
+beats and at 4-KB boundaries, and eu_rd drops unused lanes so the client
+receives packed elements. In gather mode, elements of consecutive runs are
+packed together. Bursts are arbitrated round-robin among clients with a
+reserved burst. A FIFO of 32 entries (client, lanes, element count, address)
+routes returning data and names the address of an error.
+
+=========  ========  ===============================================
+Client     Unit      Use
+=========  ========  ===============================================
+desc       eu_job    Descriptor fetch, 24 elements
+window     eu_fft    Window table, D/2 elements
+tile       eu_ct     One command per tile row: V bins, D chirps, C channels
+row        eu_pk     One command per power-map row, R elements
+gather     eu_det    Snapshot gather, one element per channel
+=========  ========  ===============================================
+
+2.3 Write engine
+----------------
+
+A write client sends a command of up to 64 beats and then its beats with
+strobes. eu_wr splits a command into bursts of up to 16 beats that never
+cross 4 KB, collects each burst in the write-data FIFO and issues its
+address only when all its beats are there, so W beats are never held up by
+a burst whose data is missing. Bursts are arbitrated round-robin between
+clients. Each client receives one acknowledgement per command, in order,
+once every burst of it has its response.
+
+2.4 Streams
+-----------
+
+The streams between data units carry the types below.
+
+================  ==============  =============================================
+Stream            Type            Content
+================  ==============  =============================================
+eu_ct to eu_fft   fft_in_t        Pairs (bitrev(t), bitrev(t) + D/2) of a line
+eu_fft to eu_nci  fft_out_t       Pairs (k, k + D/2) of a line, with the tag
+estimator feed    cfe_in_t        Cells in segments, with side and index
+eu_cfe to eu_thr  cfe_out_t       Cell under test and statistic Z
+eu_thr to eu_nci  dop_dec_t       Doppler decision per bin
+eu_thr to eu_pk   cand_t          Candidates and row-end markers
+eu_pk to eu_det   det_t           Confirmed detections and the end marker
+================  ==============  =============================================
+
+3. Doppler pass
+===============
+
+3.1 Fetch and corner turn
+-------------------------
+
+The computed range is processed in tile rows of 16 range bins from
+range_start, and each tile row in channel order. A tile is one channel of a
+tile row, 16 bins by D chirps. The last tile row can hold V < 16 valid
+bins. Its absent bins are never fetched, written, read or transformed, and
+their corner-turn slots count as free at once.
+
+eu_ct holds 8192 samples. Slots are reused in the order they are freed: the
+k-th sample written for a tile goes to the slot that held the k-th sample
+read from the tile before it in the same region. Because both the write
+order (chirp-major) and the read order (bin-major, in FFT input order) are
+bit permutations of the sample index, the slot address of every tile is a
+bit permutation of its write index, composed once more at each reuse. At
+D = 512 one tile fills the buffer. At smaller D the buffer holds
+8192/(16·D) regions, so tile t+1 is written while tile t is read. Storage is
+banked per sample with an XOR bank function whose columns are distinct and
+non-zero, which keeps the four samples of a write beat and the two samples
+of an FFT read in different banks under every permutation. A write that
+meets a read on a bank waits in a short queue, and the FFT read has
+priority.
+
+3.2 FFT
+-------
+
+The FFT is a 2-parallel radix-2 decimation-in-time pipeline with a
+delay-commutator of 2^s samples between stage s and stage s+1. The input
+pair at time t is (A[2t], A[2t+1]) of the specification, which eu_ct
+produces by addressing, and the output at time k is (X[k], X[k + D/2]), so
+no reorder memory is needed. The twiddles of a stage do not depend on D, so
+a smaller FFT uses the leading stages and bypasses the rest. Stages 0 and 1
+are multiplier-free. The window coefficients of one cycle are stored as one
+word, so one read serves both lanes.
+
+The Doppler-cube writer collects the bins below D/2 and the bins from D/2 as
+two streams of beats and writes each half-line as one command.
+
+3.3 Accumulation and Doppler CFAR
+---------------------------------
+
+eu_nci adds the square-law power of every output pair into the tile
+accumulator (16 by 512 words). The first channel writes and later channels
+read, add and write back the pair (k, k + D/2) every cycle. Bit 31 of each
+word is kept for the Doppler decision. After the last channel of a tile row
+eu_nci streams each valid line to the estimator in circular order and
+writes the returned decision into bit 31. It then writes the tile row out
+Doppler-major, one command per Doppler bin, starting each bin as soon as the
+last line's decision for it is in.
+
+The accumulator holds 512/D tile rows. At D = 512 the sweep and write-out
+run between tile rows and stall the FFT for about 16·(D + 2W) cycles per
+tile row, about 1% at 192 channels. At smaller D the tile row just finished
+is swept and written out from one region while the next one accumulates in
+another. The port budget per cycle is two reads and two writes for
+accumulation, with priority, two reads and one write for the sweep (the
+power of a cell is read again when its decision is written) and up to
+four reads for the write-out. The banking keeps accumulation free of
+conflicts, and the sweep and write-out retry.
+
+4. Range pass
+=============
+
+eu_pk reads the power map one Doppler row at a time in the order D-1, 0, 1,
+..., D-1, 0 into a three-row line buffer (3 by 1024 words). The first and
+last rows are neighbours only. Row k+2 replaces row k-1 once every
+candidate of row k has been checked. Each row is streamed to the estimator
+under the edge policy: mirrored as one segment, full side alone as three
+segments that each refill the estimator.
+
+eu_thr compares each cell with its threshold, combines the range decision
+with the Doppler decision from bit 31 and sends candidates to eu_pk through
+a FIFO. eu_pk confirms each candidate against its eight neighbours. A full
+candidate FIFO stalls only the estimator feed, because the check of row k
+needs rows k-1, k and k+1 only. eu_det filters the reported range, numbers
+the detections, gathers the snapshots and writes the records.
+
+5. CFAR estimator
+=================
+
+eu_cfe accepts one cell per cycle. A running sum over n cells forms the
+group sums, which pass through a delay line of segments P, G, CUT, G and P.
+The segment boundaries give the group sums that enter and leave each side.
+CA, GO and SO use sliding side sums. The ordered modes keep n sorted lists,
+one per CUT phase modulo n, each with 2P/n group sums, in one array of up
+to 128 entries partitioned at run time. Each CUT updates the list of its
+phase with two removals and two insertions in one cycle, with positions
+decoded from per-entry compares.
+
+eu_thr compares x·2^26 with M·Z·2^E exactly, so no scaling of the power
+map by a power of two can change a decision. The margin is formed from
+leading-one positions and a 32-entry table.
+
+6. Budgets
+==========
+
+SRAM is counted as the bits of the macros that the RAM wrappers select.
+Arrays of 4,096 bits or less are flops. The planned stores are listed
+below.
+
+=================  ========================  ======
+Store              Contents                  kbit
+=================  ========================  ======
+Corner turn        8192 x 32, banked         256
+Tile accumulator   8192 x 32, banked         256
+Line buffer        3 x 1024 x 32             96
+FFT delay lines    delays over 4,096 bits    24
+Window table       512 x 16                  8
+Write-data FIFO    64 x 128                  8
+Total                                        648
+=================  ========================  ======
+
+The limit is 704 kbit of SRAM and 40,000 square microns of standard cells
+per instance, measured by make synth.
+
+The FFT reads a tile in 8·D cycles and a tile row in 8·D·C cycles. For the
+256-bin, 128-chirp, 16-channel job a tile row takes 16,384 cycles, and the
+sweep and write-out of the previous tile row (about 2,700 cycles) run from
+the other accumulator region, so the FFT input rate is bound by memory
+latency and stalls, not by the estimator. 32 outstanding reads of 64 useful
+bytes carry 2 KB, which sustains 10 bytes per cycle at 200 cycles of
+latency against the 8 bytes per cycle the FFT consumes.
+
+A frame of 1,024 bins, 256 chirps and 192 channels split into four
+Doppler-only jobs of 256 bins takes 6.3 million cycles per instance, 14.8 ms
+at 425 MHz at the full FFT rate and 16.4 ms at 90%. The four range-only
+jobs add about 0.2 ms each, plus about 2.8 µs per detection with snapshots.

@@ -1,0 +1,585 @@
+// =============================================================================
+// tb_nci.sv : eu_nci unit testbench
+// =============================================================================
+
+module tb_nci;
+
+  import eu_pkg::*;
+
+  localparam int unsigned MaxLines = 1024;
+  localparam int unsigned MaxBins = 512;
+  localparam logic [30:0] PowerMax = '1;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic            clk;
+  logic            rst_n;
+  cfg_t            cfg;
+  logic            job_start;
+  logic            start;
+  logic            flush;
+  logic            in_valid;
+  logic            in_ready;
+  fft_out_t        in_data;
+  logic            cfe_valid;
+  logic            cfe_ready;
+  cfe_in_t         cfe_data;
+  logic            dec_valid;
+  logic            dec_ready;
+  dop_dec_t        dec_data;
+  logic            cmd_valid;
+  logic            cmd_ready;
+  wr_cmd_t         cmd_data;
+  logic            beat_valid;
+  logic            beat_ready;
+  wr_beat_t        beat_data;
+  logic            ack_valid;
+  logic            ack_err;
+  logic            done;
+  logic     [31:0] sat_count;
+  logic            stall;
+  logic            busy;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  eu_nci u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .job_start_i    (job_start),
+      .start_i        (start),
+      .flush_i        (flush),
+      .in_valid_i     (in_valid),
+      .in_ready_o     (in_ready),
+      .in_i           (in_data),
+      .cfe_valid_o    (cfe_valid),
+      .cfe_ready_i    (cfe_ready),
+      .cfe_o          (cfe_data),
+      .dec_valid_i    (dec_valid),
+      .dec_ready_o    (dec_ready),
+      .dec_i          (dec_data),
+      .pm_cmd_valid_o (cmd_valid),
+      .pm_cmd_ready_i (cmd_ready),
+      .pm_cmd_o       (cmd_data),
+      .pm_beat_valid_o(beat_valid),
+      .pm_beat_ready_i(beat_ready),
+      .pm_beat_o      (beat_data),
+      .pm_ack_valid_i (ack_valid),
+      .pm_ack_err_i   (ack_err),
+      .done_o         (done),
+      .sat_count_o    (sat_count),
+      .stall_o        (stall),
+      .busy_o         (busy)
+  );
+
+  // ===========================================================================
+  // Job state shared by the models
+  // ===========================================================================
+
+  int unsigned        errors;
+  int unsigned        cycle;
+  int unsigned        doppler_bins;
+  int unsigned        span;
+  int unsigned        range_start;
+  int unsigned        range_count;
+  int unsigned        channels;
+  int unsigned        expected_sat;
+  int unsigned        done_count;
+  int unsigned        stall_cycles;
+  int unsigned        in_rate;
+  int unsigned        cfe_rate;
+  int unsigned        wr_rate;
+  bit                 running;
+
+  // Expected power and Doppler flag of every (range index, bin)
+  logic        [30:0] power_exp    [MaxLines]         [MaxBins];
+  bit                 flag_exp     [MaxLines]         [MaxBins];
+
+  fft_out_t           token_queue  [       $];
+  logic        [ 7:0] memory       [longint unsigned];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
+  endtask
+
+  function automatic int unsigned rand_range(input int unsigned low, input int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  // ===========================================================================
+  // Reference accumulation, from the power and accumulation rules
+  // ===========================================================================
+
+  function automatic longint unsigned square_law(input cplx_t x, input logic [4:0] shift);
+    longint signed i;
+    longint signed q;
+    i = longint'($signed(x.i));
+    q = longint'($signed(x.q));
+    return longint'(i * i + q * q) >> shift;
+  endfunction
+
+  function automatic void accumulate(input logic [9:0] line, input logic [8:0] bin, input cplx_t x,
+                                     input bit first);
+    longint unsigned sum;
+    sum = first ? 0 : longint'(power_exp[line][bin]);
+    sum += square_law(x, cfg.nci_shift);
+    if (sum > longint'(PowerMax)) begin
+      sum = longint'(PowerMax);
+      expected_sat++;
+    end
+    power_exp[line][bin] = 31'(sum);
+  endfunction
+
+  function automatic cplx_t random_sample(input int unsigned style);
+    cplx_t x;
+    case (style)
+      0: begin
+        x.i = 16'($urandom);
+        x.q = 16'($urandom);
+      end
+      1: begin
+        x.i = 16'($signed(8'($urandom)));
+        x.q = 16'($signed(8'($urandom)));
+      end
+      default: begin
+        x.i = ($urandom % 2 == 1) ? 16'sh8000 : 16'sh7FFF;
+        x.q = ($urandom % 2 == 1) ? 16'sh8000 : 16'sh7FFF;
+      end
+    endcase
+    return x;
+  endfunction
+
+  // Lines in the order the FFT delivers them: tile rows, channels, valid doppler_bins
+  task automatic build_tokens(input int unsigned style);
+    int unsigned rows;
+    rows = (range_count + TileBins - 1) / TileBins;
+    token_queue.delete();
+    expected_sat = 0;
+    for (int unsigned row = 0; row < rows; row++) begin
+      int unsigned valid_bins;
+      valid_bins = (range_count - row * TileBins >= TileBins) ? TileBins
+                                                              : range_count - row * TileBins;
+      for (int unsigned chan = 0; chan < channels; chan++) begin
+        for (int unsigned slot = 0; slot < valid_bins; slot++) begin
+          for (int unsigned k = 0; k < doppler_bins / 2; k++) begin
+            fft_out_t token;
+            int unsigned line;
+            line = row * TileBins + slot;
+            token.x0 = random_sample(style);
+            token.x1 = random_sample(style);
+            token.k = HalfBinW'(k);
+            token.last = (k == doppler_bins / 2 - 1);
+            token.tag.range_bin = RangeW'(range_start + line);
+            token.tag.slot = TileBinW'(slot);
+            token.tag.chan = ChanW'(chan);
+            token.tag.first_chan = (chan == 0);
+            token.tag.last_chan = (chan == channels - 1);
+            token.tag.last_bin = (slot == valid_bins - 1);
+            token.tag.last_job   = (row == rows - 1) && (chan == channels - 1)
+                                 && (slot == valid_bins - 1);
+            accumulate(10'(line), 9'(k), token.x0, chan == 0);
+            accumulate(10'(line), 9'(k + doppler_bins / 2), token.x1, chan == 0);
+            token_queue.push_back(token);
+          end
+        end
+      end
+    end
+    for (int unsigned line = 0; line < range_count; line++) begin
+      for (int unsigned bin = 0; bin < doppler_bins; bin++) begin
+        flag_exp[line][bin] = ($urandom % 3) == 0;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // FFT output driver
+  // ===========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else if (!in_valid || in_ready) begin
+      if (running && !flush && token_queue.size() != 0 && ($urandom % 100) < in_rate) begin
+        in_data  <= token_queue.pop_front();
+        in_valid <= 1'b1;
+      end else begin
+        in_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && running && stall) stall_cycles++;
+    if (rst_n && in_valid && !in_ready && !flush && !stall && running) begin
+      // Held while the accumulation owns a region is legal only before a row opens
+      if (u_dut.active_q && u_dut.regions_used_q < u_dut.regions_q) begin
+        fail("FFT output held with a free region");
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Estimator and threshold stand-in
+  // ===========================================================================
+
+  // Every streamed cell_power is checked against the reference power. A decision
+  // for bin k is released only after cell_power k + W of its line has arrived, as
+  // the estimator would, and after a random delay.
+
+  typedef struct {
+    int unsigned release_cycle;
+    dop_dec_t    dec;
+  } pending_dec_t;
+
+  pending_dec_t dec_queue[$];
+  int unsigned stream_line;
+  int unsigned stream_pos;
+
+  always @(posedge clk) begin
+    cfe_ready <= running && !flush && (($urandom % 100) < cfe_rate);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && running && cfe_valid && cfe_ready && !flush) begin
+      logic        [30:0] cell_power;
+      logic               dflag;
+      logic        [ 9:0] idx;
+      logic        [ 1:0] side;
+      logic               seg_last;
+      logic               line_last;
+      int unsigned        bin;
+      int unsigned        line_len;
+      {cell_power, dflag, idx, side, seg_last, line_last} = cfe_data;
+      line_len = doppler_bins + 2 * span;
+      bin = (doppler_bins - span + stream_pos) % doppler_bins;
+      if (stream_line >= range_count) begin
+        fail("stream beyond the computed range");
+      end else begin
+        if (cell_power !== power_exp[stream_line][bin]) begin
+          fail($sformatf(
+               "stream line %0d pos %0d bin %0d: cell_power %0h expected %0h",
+               stream_line,
+               stream_pos,
+               bin,
+               cell_power,
+               power_exp[stream_line][bin]
+               ));
+        end
+        if (idx != 10'(bin)) fail($sformatf("stream idx %0d expected %0d", idx, bin));
+        if (dflag || side != 2'(SIDE_BOTH)) fail("stream dflag or side");
+        if (seg_last != (stream_pos == line_len - 1) || line_last != seg_last) begin
+          fail($sformatf("stream last flags at pos %0d", stream_pos));
+        end
+        if (stream_pos >= 2 * span) begin
+          pending_dec_t pending;
+          int unsigned  k;
+          k                     = stream_pos - 2 * span;
+          pending.release_cycle = cycle + rand_range(1, 40);
+          pending.dec.flag      = flag_exp[stream_line][k];
+          pending.dec.idx       = DopplerW'(k);
+          pending.dec.line_last = (k == doppler_bins - 1);
+          if (dec_queue.size() != 0 && dec_queue[$].release_cycle > pending.release_cycle) begin
+            pending.release_cycle = dec_queue[$].release_cycle;
+          end
+          dec_queue.push_back(pending);
+        end
+      end
+      if (stream_pos == line_len - 1) begin
+        stream_pos = 0;
+        stream_line++;
+      end else begin
+        stream_pos++;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid <= 1'b0;
+    end else if (!dec_valid || dec_ready) begin
+      if (running && !flush && dec_queue.size() != 0 && dec_queue[0].release_cycle <= cycle) begin
+        dec_data  <= dec_queue[0].dec;
+        dec_valid <= 1'b1;
+        void'(dec_queue.pop_front());
+      end else begin
+        dec_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Write engine stand-in
+  // ===========================================================================
+
+  wr_cmd_t     open_cmd;
+  bit          cmd_open;
+  int unsigned beats_seen;
+  int unsigned ack_due    [$];
+
+  always @(posedge clk) begin
+    cmd_ready  <= !flush && (($urandom % 100) < wr_rate);
+    beat_ready <= (($urandom % 100) < wr_rate) || flush;
+  end
+
+  always @(posedge clk) begin
+    ack_valid <= 1'b0;
+    ack_err   <= 1'b0;
+    if (rst_n && ack_due.size() != 0 && ack_due[0] <= cycle) begin
+      ack_valid <= 1'b1;
+      void'(ack_due.pop_front());
+    end
+    if (rst_n && cmd_valid && cmd_ready) begin
+      if (cmd_open) fail("command presented before the last beat of the previous one");
+      if (cmd_data.addr[3:0] != 0) fail("unaligned command address");
+      if (cmd_data.beats < 1 || cmd_data.beats > 5) fail("command beat count");
+      open_cmd   = cmd_data;
+      cmd_open   = 1'b1;
+      beats_seen = 0;
+    end else if (rst_n && beat_valid && beat_ready) begin
+      if (!cmd_open) begin
+        fail("beat without a command");
+      end else begin
+        if (!flush) begin
+          for (int byte_index = 0; byte_index < 16; byte_index++) begin
+            if (beat_data.strb[byte_index]) begin
+              longint unsigned address;
+              int unsigned     offset;
+              offset  = 16 * beats_seen + 32'(byte_index);
+              address = longint'(open_cmd.addr) + longint'(offset);
+              if (memory.exists(address)) fail($sformatf("byte %0h written twice", address));
+              memory[address] = beat_data.data[8*byte_index+:8];
+            end
+          end
+        end
+        beats_seen++;
+        if (beat_data.last != (beats_seen == 32'(open_cmd.beats))) fail("beat last flag");
+        if (beats_seen == 32'(open_cmd.beats)) begin
+          cmd_open = 1'b0;
+          ack_due.push_back(cycle + rand_range(5, 60));
+        end
+      end
+    end
+    if (rst_n && done) done_count++;
+  end
+
+  // ===========================================================================
+  // Power-map check
+  // ===========================================================================
+
+  task automatic check_power_map();
+    int unsigned words;
+    int unsigned bad;
+    words = 0;
+    bad   = 0;
+    for (int unsigned bin = 0; bin < doppler_bins; bin++) begin
+      for (int unsigned line = 0; line < range_count; line++) begin
+        longint unsigned        address;
+        logic            [31:0] word;
+        logic            [31:0] want;
+        int unsigned            offset;
+        offset = 4 * (range_start + line);
+        address = longint'(cfg.pm_base) + longint'(bin) * longint'(cfg.pm_row_stride)
+                + longint'(offset);
+        want = {flag_exp[line][bin], power_exp[line][bin]};
+        for (int byte_index = 0; byte_index < 4; byte_index++) begin
+          if (!memory.exists(address + longint'(byte_index))) begin
+            word[8*byte_index+:8] = 'x;
+          end else begin
+            word[8*byte_index+:8] = memory[address+longint'(byte_index)];
+          end
+        end
+        if (word !== want) begin
+          bad++;
+          if (bad <= 5) begin
+            fail(
+                $sformatf(
+                "power map bin %0d range %0d: %0h expected %0h", bin, range_start + line, word, want
+                ));
+          end
+        end
+        words++;
+      end
+    end
+    if (memory.num() != 4 * words) begin
+      fail($sformatf("%0d bytes written, %0d expected", memory.num(), 4 * words));
+    end
+    if (bad != 0) fail($sformatf("%0d power-map words wrong", bad));
+  endtask
+
+  // ===========================================================================
+  // Job sequencing
+  // ===========================================================================
+
+  task automatic configure(input int unsigned log2_bins, input int unsigned start_bin,
+                           input int unsigned count, input int unsigned chans,
+                           input logic [4:0] shift);
+    int unsigned max_span;
+    int unsigned ref_cells;
+    int unsigned guard;
+    doppler_bins = 1 << log2_bins;
+    range_start  = start_bin;
+    range_count  = count;
+    channels     = chans;
+    max_span     = (doppler_bins - 1) / 2;
+    ref_cells    = rand_range(2, (max_span < 64) ? max_span : 64);
+    guard        = rand_range(0, (max_span - ref_cells < 8) ? max_span - ref_cells : 8);
+    if ($urandom % 4 == 0) begin
+      ref_cells = (max_span < 64) ? max_span : 64;
+      guard     = (max_span - ref_cells < 8) ? max_span - ref_cells : 8;
+    end
+    span                = ref_cells + guard;
+    cfg                 = '0;
+    cfg.pass            = PASS_BOTH;
+    cfg.fft_log2        = 4'(log2_bins);
+    cfg.nci_shift       = 5'(shift);
+    cfg.channels        = 9'(chans);
+    cfg.range_start     = 10'(start_bin);
+    cfg.range_count     = 11'(count);
+    cfg.dcfar.ref_cells = 7'(ref_cells);
+    cfg.dcfar.guard     = 4'(guard);
+    cfg.pm_base         = 40'h12_3400_0000 + 40'(16 * rand_range(0, 4096));
+    cfg.pm_row_stride   = 32'((4 * (start_bin + count) + 15) / 16 * 16 + 16 * rand_range(0, 3));
+  endtask
+
+  task automatic launch(input int unsigned style);
+    build_tokens(style);
+    memory.delete();
+    dec_queue.delete();
+    stream_line  = 0;
+    stream_pos   = 0;
+    done_count   = 0;
+    stall_cycles = 0;
+    @(posedge clk);
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+    repeat (3) @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start   <= 1'b0;
+    running <= 1'b1;
+  endtask
+
+  task automatic run_job(input string name, input int unsigned style);
+    int unsigned begin_cycle;
+    int unsigned limit;
+    launch(style);
+    begin_cycle = cycle;
+    limit = 200000 + 40 * token_queue.size();
+    while (done_count == 0 && cycle - begin_cycle < limit) @(posedge clk);
+    repeat (80) @(posedge clk);
+    running <= 1'b0;
+    if (done_count != 1) fail($sformatf("%s: done pulsed %0d times", name, done_count));
+    if (busy) fail($sformatf("%s: busy after done", name));
+    if (token_queue.size() != 0)
+      fail($sformatf("%s: %0d pairs not taken", name, token_queue.size()));
+    if (sat_count != expected_sat) begin
+      fail($sformatf("%s: saturation count %0d expected %0d", name, sat_count, expected_sat));
+    end
+    check_power_map();
+    $display("%-12s D=%0d R=%0d start=%0d C=%0d W=%0d sat=%0d cycles=%0d stall=%0d", name,
+             doppler_bins, range_count, range_start, channels, span, expected_sat,
+             cycle - begin_cycle, stall_cycles);
+  endtask
+
+  // A job cut short by a flush, or by a reset, in mid-traffic
+  task automatic interrupt_job(input bit by_reset);
+    int unsigned wait_cycles;
+    launch(1);
+    wait_cycles = rand_range(50, 4000);
+    repeat (wait_cycles) @(posedge clk);
+    if (by_reset) begin
+      rst_n   <= 1'b0;
+      running <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      flush   <= 1'b1;
+      running <= 1'b0;
+      repeat (2) @(posedge clk);
+      while (busy) @(posedge clk);
+      @(posedge clk);
+      flush <= 1'b0;
+    end
+    token_queue.delete();
+    dec_queue.delete();
+    ack_due.delete();
+    cmd_open = 1'b0;
+    @(posedge clk);
+    if (busy) fail("busy after the interruption");
+    $display("%-12s after %0d cycles", by_reset ? "reset" : "flush", wait_cycles);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    errors    = 0;
+    cycle     = 0;
+    running   = 1'b0;
+    cmd_open  = 1'b0;
+    rst_n     = 1'b0;
+    job_start = 1'b0;
+    start     = 1'b0;
+    flush     = 1'b0;
+    cfg       = '0;
+    in_rate   = 100;
+    cfe_rate  = 100;
+    wr_rate   = 100;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Directed corners
+    configure(9, 0, 16, 1, 4);
+    run_job("d512_full", 1);
+    configure(9, 237, 21, 2, 0);
+    run_job("d512_partial", 0);
+    configure(5, 3, 61, 1, 8);
+    run_job("d32_regions", 1);
+    configure(6, 1001, 23, 3, 0);
+    run_job("saturate", 2);
+    configure(8, 237, 6, 2, 10);
+    run_job("d256_six", 0);
+
+    // Random jobs with random stalls on every stream
+    for (int job = 0; job < 14; job++) begin
+      in_rate  = rand_range(40, 100);
+      cfe_rate = rand_range(30, 100);
+      wr_rate  = rand_range(20, 100);
+      begin
+        int unsigned log2_bins;
+        int unsigned start_bin;
+        log2_bins = rand_range(5, 9);
+        start_bin = rand_range(0, 1000);
+        configure(log2_bins, start_bin, rand_range(
+                  1, (1024 - start_bin < 50) ? 1024 - start_bin : 50), rand_range(
+                  1, (log2_bins >= 8) ? 2 : 5), 5'(rand_range(0, 12)));
+      end
+      run_job($sformatf("random%0d", job), $urandom % 3);
+      if (job == 4) interrupt_job(1'b0);
+      if (job == 9) interrupt_job(1'b1);
+    end
+
+    // Throughput with a free-running FFT and write engine
+    in_rate  = 100;
+    cfe_rate = 100;
+    wr_rate  = 100;
+    configure(7, 0, 64, 16, 6);
+    run_job("rate_d128", 1);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
