@@ -1,0 +1,36 @@
+# =============================================================================
+# test.mk : model accuracy and CFAR statistics tests
+# =============================================================================
+
+STATS_DIR    := $(BUILD)/stats
+STATS_CFLAGS := -O2 -Wall -Wextra -Werror -Iinclude -Idv/model -Idv/stats
+STATS_LIBSRC := dv/stats/stats_mc.c dv/model/eu_model.c dv/model/eu_mem.c
+
+# A rule sets STATS_PROG and optionally STATS_RUN, the command that checks it
+STATS_BUILD = mkdir -p $(STATS_DIR) && gcc $(STATS_CFLAGS) -o $(STATS_DIR)/$(STATS_PROG) \
+  dv/stats/$(STATS_PROG).c $(STATS_LIBSRC) -lm
+STATS_TEST  = scripts/run_test.sh $@ sh -c '$(STATS_BUILD) && $(STATS_RUN)'
+
+TESTS += stats_fft stats_alpha stats_compare stats_scale
+
+stats_fft: STATS_PROG = stats_fft
+stats_fft: STATS_RUN  = $(STATS_DIR)/stats_fft $(STATS_DIR)/fft_cases.txt && \
+  python3 dv/stats/stats_fft.py $(STATS_DIR)/fft_cases.txt
+stats_fft:
+	@$(STATS_TEST)
+
+stats_alpha: STATS_PROG = stats_alpha
+stats_alpha: STATS_RUN  = $(STATS_DIR)/stats_alpha
+stats_alpha:
+	@$(STATS_TEST)
+
+stats_compare: STATS_PROG = stats_compare
+stats_compare: STATS_RUN  = $(STATS_DIR)/stats_compare
+stats_compare:
+	@$(STATS_TEST)
+
+# Sum_2, P = 16, k = 8, the scale of the RTL false-alarm test
+stats_scale: STATS_PROG = stats_scale
+stats_scale: STATS_RUN  = $(STATS_DIR)/stats_scale 5 16 1 8
+stats_scale:
+	@$(STATS_TEST)
