@@ -105,8 +105,8 @@ write responses return in issue order. At most 32 read bursts and at most 32
 write bursts are outstanding. W beats follow the order of their AW requests
 and can be presented before the matching AW handshake, as AXI allows. A
 response of SLVERR or DECERR is an error. EXOKAY is treated as OKAY. The
-block can hold rready_o low for a cycle between beats. bready_o is high
-whenever the block is out of reset.
+block can hold rready_o low for a cycle between beats. bready_o rises at the
+first clock edge after reset and then stays high.
 
 2.2 Reset
 ---------
@@ -400,6 +400,11 @@ The counts are those of the job up to its end. For CONFIG they are 0. For
 ABORTED and AXI they depend on timing, except that REC_COUNT still obeys
 section 11.3. ERR_ADDR and ERR_INFO are 0 unless the code is AXI.
 
+After an ABORTED or AXI completion, the Doppler cube and the power map of
+the computed range are undefined if the job ended before its Doppler pass
+finished, and records and snapshots beyond REC_COUNT are undefined. Every
+other byte of memory is as the specification gives it.
+
 8. Memory formats
 =================
 
@@ -495,6 +500,11 @@ tie). Stage s uses the same twiddles for every D, so a smaller FFT is the
 first L stages of the largest. STAGE_SCALE bits above L-1 are ignored.
 A full-scale tone needs STAGE_SCALE bits set in every used stage to avoid
 saturation.
+
+The accuracy target applies at D = 512 with every stage halving and a unity
+window. The error power, the mean over the output bins of the squared
+difference from a floating-point DFT of the same input scaled by 2^-9, must
+be at least 80 dB below the output power of the bin of a full-scale tone.
 
 The FFT output of a line is produced as the pairs (X[k], X[k + D/2]) for
 k = 0 to D/2-1. This order is internal but fixes nothing visible at the
@@ -610,8 +620,8 @@ Lq(v) = 256·e + LT[f], with the table below
    f     16   17   18   19   20   21   22   23   24   25   26   27   28   29   30   31
    LT   150  157  165  172  179  186  193  200  207  213  220  226  232  238  244  250
 
-With the scale of the CUT, the margin is -32768 when x = 0, 32767 when
-M·Z = 0, and otherwise Lq(x) - Lq(M·Z) - 256·(E - 26), clipped to
+With the scale of the CUT, the margin is -32768 when x = 0, otherwise 32767
+when M·Z = 0, and otherwise Lq(x) - Lq(M·Z) - 256·(E - 26), clipped to
 [-32768, 32767].
 
 11. Detections
@@ -665,13 +675,15 @@ write is issued                                  if an error response of the job
                                                  before the completion write. The next
                                                  descriptor runs while ENABLE is set.
 Error response on the descriptor fetch           The error is recorded in the ERR registers.
-                                                 A completion with AXI and the fetch address
-                                                 is written to the descriptor's status words.
+                                                 A completion with AXI and the address of the
+                                                 first failing beat is written to the
+                                                 descriptor's status words.
                                                  CONS_IDX advances, FETCH_ERR and JOB_ERR are
                                                  set and the next descriptor runs.
 Error response on the completion write           The error is recorded in the ERR registers.
-                                                 CONS_IDX advances, CPL_ERR is set and the
-                                                 next descriptor runs.
+                                                 CONS_IDX advances, JOB_COUNT increments,
+                                                 CPL_ERR is set and the next descriptor
+                                                 runs.
 ===============================================  ==============================================
 
 Any data error response received before the completion write gives code AXI

@@ -1,0 +1,41 @@
+/* =============================================================================
+ * eu_case.h : named top-level test cases, expected image and comparison
+ * ============================================================================= */
+
+#ifndef EU_CASE_H
+#define EU_CASE_H
+
+#include <stdint.h>
+
+#include "eu_mem.h"
+
+#define EU_NOTE_NONE  0
+#define EU_NOTE_ABORT 1
+#define EU_NOTE_RESET 2
+
+int         eu_case_build(const char *name, uint32_t seed);
+const char *eu_case_name(unsigned index);
+
+unsigned    eu_case_phases(void);
+uint64_t    eu_case_ring_base(unsigned phase);
+unsigned    eu_case_ring_size(unsigned phase);
+unsigned    eu_case_ring_count(unsigned phase);
+int64_t     eu_case_knob(const char *key);
+
+eu_mem_t   *eu_case_dut(void);
+eu_mem_t   *eu_case_init(void);
+unsigned    eu_case_err_read(uint64_t addr);
+unsigned    eu_case_err_write(uint64_t addr, unsigned beats);
+void        eu_case_access(uint64_t addr, int write);
+void        eu_case_burst(uint64_t addr, unsigned beats);
+void        eu_case_note(unsigned phase, unsigned index, unsigned what);
+
+/* Expected image of every phase, then a byte comparison with the DUT image */
+int         eu_case_check(void);
+uint64_t    eu_case_mismatches(void);
+uint32_t    eu_case_expect_irq(void);
+uint32_t    eu_case_expect_jobs(void);
+uint64_t    eu_case_expect_err_addr(void);
+uint32_t    eu_case_expect_err_info(void);
+
+#endif

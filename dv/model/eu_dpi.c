@@ -1,0 +1,64 @@
+/* =============================================================================
+ * eu_dpi.c : DPI functions between the testbench and the model
+ * ============================================================================= */
+
+#include <stdint.h>
+
+#include "eu_case.h"
+#include "eu_mem.h"
+#include "svdpi.h"
+
+/* ---------------------------------------------------------------------------
+ * Case setup
+ * --------------------------------------------------------------------------- */
+
+int eu_dpi_build(const char *name, int seed) { return eu_case_build(name, (uint32_t)seed); }
+int eu_dpi_phases(void) { return (int)eu_case_phases(); }
+long long eu_dpi_ring_base(int phase) { return (long long)eu_case_ring_base((unsigned)phase); }
+int eu_dpi_ring_size(int phase) { return (int)eu_case_ring_size((unsigned)phase); }
+int eu_dpi_ring_count(int phase) { return (int)eu_case_ring_count((unsigned)phase); }
+long long eu_dpi_knob(const char *key) { return (long long)eu_case_knob(key); }
+
+/* ---------------------------------------------------------------------------
+ * Memory beats
+ * --------------------------------------------------------------------------- */
+
+void eu_dpi_mem_read(long long addr, svBitVecVal *data) {
+  uint8_t bytes[16];
+  eu_mem_read(eu_case_dut(), (uint64_t)addr, bytes, 16);
+  for (int w = 0; w < 4; w++) {
+    data[w] = (uint32_t)bytes[4 * w] | ((uint32_t)bytes[4 * w + 1] << 8) |
+              ((uint32_t)bytes[4 * w + 2] << 16) | ((uint32_t)bytes[4 * w + 3] << 24);
+  }
+  eu_case_access((uint64_t)addr, 0);
+}
+
+void eu_dpi_mem_write(long long addr, const svBitVecVal *data, int strb) {
+  for (int b = 0; b < 16; b++) {
+    if ((strb >> b) & 1) eu_mem_wr8(eu_case_dut(), (uint64_t)addr + b, (uint8_t)(data[b / 4] >> (8 * (b % 4))));
+  }
+  eu_case_access((uint64_t)addr, 1);
+}
+
+/* ---------------------------------------------------------------------------
+ * Error injection and bookkeeping
+ * --------------------------------------------------------------------------- */
+
+int eu_dpi_err_read(long long addr) { return (int)eu_case_err_read((uint64_t)addr); }
+int eu_dpi_err_write(long long addr, int beats) {
+  return (int)eu_case_err_write((uint64_t)addr, (unsigned)beats);
+}
+void eu_dpi_burst(long long addr, int beats) { eu_case_burst((uint64_t)addr, (unsigned)beats); }
+void eu_dpi_note(int phase, int index, int what) {
+  eu_case_note((unsigned)phase, (unsigned)index, (unsigned)what);
+}
+
+/* ---------------------------------------------------------------------------
+ * Results
+ * --------------------------------------------------------------------------- */
+
+int eu_dpi_check(void) { return eu_case_check(); }
+int eu_dpi_expect_irq(void) { return (int)eu_case_expect_irq(); }
+int eu_dpi_expect_jobs(void) { return (int)eu_case_expect_jobs(); }
+long long eu_dpi_expect_err_addr(void) { return (long long)eu_case_expect_err_addr(); }
+int eu_dpi_expect_err_info(void) { return (int)eu_case_expect_err_info(); }

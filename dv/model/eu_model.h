@@ -1,0 +1,143 @@
+/* =============================================================================
+ * eu_model.h : Eupen-RSP transaction-level reference model
+ * ============================================================================= */
+
+#ifndef EU_MODEL_H
+#define EU_MODEL_H
+
+#include <stdint.h>
+
+#include "eu_mem.h"
+
+/* ---------------------------------------------------------------------------
+ * Descriptor
+ * --------------------------------------------------------------------------- */
+
+#define EU_DESC_WORDS 24
+
+typedef struct {
+  unsigned p;
+  unsigned g;
+  unsigned nlog2;
+  unsigned mode;
+  unsigned k;
+  uint32_t m;
+  uint32_t e;
+} eu_cfar_cfg_t;
+
+typedef struct {
+  unsigned      pass;
+  unsigned      irq_en;
+  unsigned      snap_en;
+  unsigned      peak_en;
+  unsigned      edge;
+  unsigned      combine;
+  unsigned      log2d;
+  unsigned      nci_shift;
+  unsigned      chan;
+  unsigned      stage_scale;
+  unsigned      range_start;
+  unsigned      range_count;
+  unsigned      rep_start;
+  unsigned      rep_count;
+  uint32_t      rec_limit;
+  eu_cfar_cfg_t dcfar;
+  eu_cfar_cfg_t rcfar;
+  uint32_t      edge_m;
+  uint32_t      edge_e;
+  unsigned      edge_k;
+  uint64_t      cube_base;
+  uint32_t      cube_chirp_stride;
+  uint32_t      cube_chan_stride;
+  uint64_t      dc_base;
+  uint32_t      dc_range_stride;
+  uint32_t      dc_chan_stride;
+  uint64_t      pm_base;
+  uint32_t      pm_row_stride;
+  uint64_t      rec_base;
+  uint64_t      snap_base;
+  uint32_t      snap_stride;
+  uint64_t      win_base;
+} eu_desc_t;
+
+void     eu_desc_decode(const uint32_t word[EU_DESC_WORDS], eu_desc_t *desc);
+void     eu_desc_encode(const eu_desc_t *desc, uint32_t word[EU_DESC_WORDS]);
+unsigned eu_desc_validate(const eu_desc_t *desc);
+
+/* ---------------------------------------------------------------------------
+ * Doppler pass arithmetic
+ * --------------------------------------------------------------------------- */
+
+int64_t eu_rhe(int64_t value, unsigned shift);
+int32_t eu_sat16(int64_t value, uint64_t *sat);
+void    eu_twiddle(unsigned j, int32_t *cos_q, int32_t *sin_q);
+void    eu_fft_line(const uint32_t *x, const uint16_t *win, unsigned log2d, unsigned stage_scale,
+                    uint32_t *out, uint64_t *sat);
+uint32_t eu_power(uint32_t sample, unsigned nci_shift);
+
+/* ---------------------------------------------------------------------------
+ * CFAR
+ * --------------------------------------------------------------------------- */
+
+/* One side may be NULL for a one-sided CUT; rank is K or KE as the CUT needs */
+uint64_t eu_cfar_stat(unsigned mode, unsigned rank, unsigned nlog2, const uint32_t *lead,
+                      const uint32_t *lag, unsigned p);
+int      eu_cfar_decide(uint32_t x, uint64_t z, uint32_t m, uint32_t e);
+int32_t  eu_log2q(uint64_t value);
+int32_t  eu_margin(uint32_t x, uint64_t z, uint32_t m, uint32_t e);
+
+typedef struct {
+  uint64_t z;
+  int      decision;
+  int      one_sided;
+  int32_t  margin;
+} eu_cut_t;
+
+void eu_doppler_cfar_line(const uint32_t *power, unsigned d, const eu_cfar_cfg_t *cfg,
+                          eu_cut_t *out);
+void eu_range_cfar_line(const uint32_t *power, unsigned r, const eu_desc_t *desc, eu_cut_t *out);
+
+/* ---------------------------------------------------------------------------
+ * Jobs
+ * --------------------------------------------------------------------------- */
+
+typedef enum {
+  EU_ACC_FETCH = 0,
+  EU_ACC_WIN,
+  EU_ACC_CUBE,
+  EU_ACC_DC,
+  EU_ACC_PM_WR,
+  EU_ACC_PM_RD,
+  EU_ACC_GATHER,
+  EU_ACC_SNAP,
+  EU_ACC_REC,
+  EU_ACC_CPL,
+  EU_ACC_TAGS
+} eu_acc_t;
+
+extern const char *const eu_acc_name[EU_ACC_TAGS];
+
+/* Called for every element the job reads or writes, in model order */
+typedef void (*eu_access_fn)(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
+                             uint32_t index);
+
+typedef struct {
+  unsigned rule;
+  unsigned passes;
+  uint32_t detections;
+  uint32_t records;
+  uint32_t dropped;
+  uint32_t fft_sat;
+  uint32_t nci_sat;
+  int      overflow;
+} eu_job_res_t;
+
+void eu_model_fetch(const eu_mem_t *mem, uint64_t desc_addr, eu_desc_t *desc);
+void eu_model_job(eu_mem_t *mem, uint64_t desc_addr, unsigned pass_mask, eu_job_res_t *res,
+                  eu_access_fn fn, void *arg);
+void eu_model_cpl(eu_mem_t *mem, uint64_t desc_addr, unsigned code, const eu_job_res_t *res,
+                  uint64_t err_addr, uint32_t err_info);
+void eu_model_ring(eu_mem_t *mem, uint64_t ring_base, unsigned ring_size, unsigned first,
+                   unsigned count);
+
+#endif
