@@ -1,0 +1,1 @@
+rtl/wr/eu_wr.sv
