@@ -115,8 +115,11 @@ strobes. eu_wr splits a command into bursts of up to 16 beats that never
 cross 4 KB, collects each burst in the write-data FIFO and issues its
 address only when all its beats are there, so W beats are never held up by
 a burst whose data is missing. Bursts are arbitrated round-robin between
-clients. Each client receives one acknowledgement per command, in order,
-once every burst of it has its response.
+clients, and the W beats of a burst go out only after its address is
+presented, so a flush can drop the bursts not yet issued. Each client
+receives one acknowledgement per command, in order, once every burst of it
+has its response. A command cut short by a flush is never acknowledged, so
+no client waits for an acknowledgement while flushing.
 
 2.4 Streams
 -----------
@@ -246,11 +249,12 @@ Tile accumulator   8192 x 32, banked         256
 Line buffer        3 x 1024 x 32             96
 FFT delay lines    delays over 4,096 bits    24
 Window table       512 x 16                  8
-Write-data FIFO    64 x 128                  8
-Total                                        648
+Write-data FIFO    64 x 145, 3 macros        12
+Total                                        652
 =================  ========================  ======
 
-The limit is 704 kbit of SRAM and 40,000 square microns of standard cells
+The write-data FIFO keeps the strobes and the last flag with each beat, so
+it takes three 64 x 64 register-file macros. The limit is 704 kbit of SRAM and 40,000 square microns of standard cells
 per instance, measured by make synth.
 
 The FFT reads a tile in 8·D cycles and a tile row in 8·D·C cycles. For the
