@@ -1,0 +1,10 @@
+// =============================================================================
+// waivers.vlt : Verilator waivers of the range-pass unit testbench
+// =============================================================================
+
+`verilator_config
+
+// The package serves every unit, and a unit testbench imports it whole.
+
+// The read model class belongs to this testbench only.
+lint_off -rule DECLFILENAME -file "*dv/unit/pk/tb_pkdet.sv" -match "*RdModel*"

@@ -1,0 +1,3 @@
+rtl/det/eu_det_pkg.sv
+rtl/det/eu_det_snap.sv
+rtl/det/eu_det.sv

@@ -1,0 +1,505 @@
+// =============================================================================
+// eu_det.sv : detection records, record limit and snapshots
+// =============================================================================
+
+`include "eu_assert.svh"
+
+module eu_det
+  import eu_pkg::*;
+  import eu_det_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  cfg_t                     cfg_i,
+    input  logic                     job_start_i,
+    input  logic                     start_i,
+    input  logic                     flush_i,
+    input  logic                     det_valid_i,
+    output logic                     det_ready_o,
+    input  det_t                     det_i,
+    output logic                     cmd_valid_o,
+    input  logic                     cmd_ready_i,
+    output rd_cmd_t                  cmd_o,
+    input  logic                     rsv_valid_i,
+    output logic                     rsv_ready_o,
+    input  rd_rsv_t                  rsv_i,
+    input  logic                     data_valid_i,
+    input  rd_beat_t                 data_i,
+    output logic                     wr_cmd_valid_o,
+    input  logic                     wr_cmd_ready_i,
+    output wr_cmd_t                  wr_cmd_o,
+    output logic                     wr_beat_valid_o,
+    input  logic                     wr_beat_ready_i,
+    output wr_beat_t                 wr_beat_o,
+    input  logic                     wr_ack_valid_i,
+    input  logic                     wr_ack_err_i,
+    output logic                     done_o,
+    output logic     [RecLimitW-1:0] rec_count_o,
+    output logic     [         31:0] dropped_o,
+    output logic                     overflow_o,
+    output logic                     busy_o
+);
+
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned OutstandW = 7;
+  localparam int unsigned OutstandMax = 62;
+  localparam int unsigned RecordBytes = 16;
+  localparam int unsigned WordBits = 32;
+  localparam int unsigned ProductW = AxiAddrW;
+
+  typedef struct packed {
+    logic [DopplerW-1:0] doppler;
+    logic [RangeW-1:0]   range_bin;
+    logic [PowerW-1:0]   power;
+    logic [ZW-1:0]       z;
+    logic [MarginW-1:0]  margin;
+    logic                dflag;
+    logic                rflag;
+    logic                one_sided;
+  } rec_t;
+
+  typedef enum logic [1:0] {
+    CurEmpty,
+    CurAddr,
+    CurIssue
+  } cur_state_e;
+
+  typedef enum logic [2:0] {
+    WrIdle,
+    WrSnapCmd,
+    WrSnapBeat,
+    WrRecCmd,
+    WrRecBeat
+  } wr_state_e;
+
+  // ===========================================================================
+  // Pass state
+  // ===========================================================================
+
+  logic active_q;
+  logic end_seen_q;
+  logic halt_q;
+  logic finish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q   <= 1'b0;
+      end_seen_q <= 1'b0;
+    end else if (flush_i) begin
+      active_q   <= 1'b0;
+      end_seen_q <= 1'b0;
+    end else if (start_i) begin
+      active_q   <= 1'b1;
+      end_seen_q <= 1'b0;
+    end else begin
+      if (det_valid_i && det_ready_o && !det_i.det) begin
+        end_seen_q <= 1'b1;
+      end
+      if (finish) begin
+        active_q   <= 1'b0;
+        end_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reported range and record limit
+  // ===========================================================================
+
+  logic                 cur_free;
+  logic                 det_take;
+  logic                 reported;
+  logic [RangeCntW-1:0] rep_end;
+  logic [RecLimitW-1:0] index_q;
+  logic [         31:0] dropped_q;
+  logic                 overflow_q;
+  logic                 new_record;
+  logic                 new_drop;
+
+  assign rep_end = RangeCntW'(cfg_i.rep_start) + cfg_i.rep_count;
+  assign reported = (det_i.range_bin >= cfg_i.rep_start) && (RangeCntW'(det_i.range_bin) < rep_end);
+  assign det_ready_o = active_q && !end_seen_q && cur_free;
+  assign det_take = det_valid_i && det_ready_o && det_i.det && reported;
+  assign new_record = det_take && (index_q < cfg_i.rec_limit);
+  assign new_drop = det_take && (index_q >= cfg_i.rec_limit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q    <= '0;
+      dropped_q  <= '0;
+      overflow_q <= 1'b0;
+    end else if (job_start_i) begin
+      index_q    <= '0;
+      dropped_q  <= '0;
+      overflow_q <= 1'b0;
+    end else begin
+      if (new_record) begin
+        index_q <= index_q + 1'b1;
+      end
+      if (new_drop) begin
+        overflow_q <= 1'b1;
+        if (dropped_q != '1) begin
+          dropped_q <= dropped_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign dropped_o  = dropped_q;
+  assign overflow_o = overflow_q;
+
+  // ===========================================================================
+  // Gather address
+  // ===========================================================================
+
+  // dc_base + 4k + r * dc_range_stride, by shift and add over the ten bits of
+  // r. A gather takes far longer than these ten cycles.
+
+  cur_state_e                cur_state_q;
+  rec_t                      cur_q;
+  logic       [ProductW-1:0] gather_addr_q;
+  logic       [ProductW-1:0] addend_q;
+  logic       [  RangeW-1:0] multiplier_q;
+  logic                      queue_ready;
+  logic                      queue_push;
+
+  assign cur_free    = (cur_state_q == CurEmpty);
+  assign cmd_valid_o = (cur_state_q == CurIssue) && cfg_i.snap_en && queue_ready;
+  assign queue_push  = (cur_state_q == CurIssue) && queue_ready
+                     && (!cfg_i.snap_en || cmd_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_state_q <= CurEmpty;
+    end else if (flush_i) begin
+      cur_state_q <= CurEmpty;
+    end else begin
+      unique case (cur_state_q)
+        CurEmpty: begin
+          if (new_record) begin
+            cur_state_q <= cfg_i.snap_en ? CurAddr : CurIssue;
+          end
+        end
+        CurAddr: begin
+          if (multiplier_q == '0) begin
+            cur_state_q <= CurIssue;
+          end
+        end
+        default: begin
+          if (queue_push) begin
+            cur_state_q <= CurEmpty;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (new_record) begin
+      cur_q.doppler   <= det_i.doppler;
+      cur_q.range_bin <= det_i.range_bin;
+      cur_q.power     <= det_i.power;
+      cur_q.z         <= det_i.z;
+      cur_q.margin    <= det_i.margin;
+      cur_q.dflag     <= det_i.dflag;
+      cur_q.rflag     <= det_i.rflag;
+      cur_q.one_sided <= det_i.one_sided;
+      gather_addr_q   <= cfg_i.dc_base + ProductW'({det_i.doppler, 2'b00});
+      addend_q        <= ProductW'(cfg_i.dc_range_stride);
+      multiplier_q    <= det_i.range_bin;
+    end else if (cur_state_q == CurAddr && multiplier_q != '0) begin
+      if (multiplier_q[0]) begin
+        gather_addr_q <= gather_addr_q + addend_q;
+      end
+      addend_q     <= addend_q << 1;
+      multiplier_q <= multiplier_q >> 1;
+    end
+  end
+
+  always_comb begin
+    cmd_o           = '0;
+    cmd_o.addr      = gather_addr_q;
+    cmd_o.run_elems = RunElemW'(1);
+    cmd_o.runs1     = 10'(cfg_i.channels);
+    cmd_o.stride1   = cfg_i.dc_chan_stride;
+    cmd_o.runs2     = ChanCntW'(1);
+    cmd_o.gather    = 1'b1;
+  end
+
+  // ===========================================================================
+  // Record queue
+  // ===========================================================================
+
+  logic                            head_valid;
+  rec_t                            head;
+  logic                            head_pop;
+  logic [$clog2(QueueDepth+1)-1:0] queue_count;
+
+  eu_fifo #(
+      .Width($bits(rec_t)),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (queue_push && !flush_i),
+      .in_ready_o (queue_ready),
+      .in_data_i  (cur_q),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
+      .count_o    (queue_count)
+  );
+
+  // ===========================================================================
+  // Snapshot beats
+  // ===========================================================================
+
+  logic       snap_valid;
+  logic       snap_pop;
+  snap_beat_t snap_beat;
+  logic       snap_busy;
+
+  eu_det_snap u_snap (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .channels_i  (cfg_i.channels),
+      .rsv_valid_i (rsv_valid_i),
+      .rsv_ready_o (rsv_ready_o),
+      .rsv_i       (rsv_i),
+      .data_valid_i(data_valid_i),
+      .data_i      (data_i),
+      .out_valid_o (snap_valid),
+      .out_ready_i (snap_pop),
+      .out_o       (snap_beat),
+      .busy_o      (snap_busy)
+  );
+
+  // ===========================================================================
+  // Writes
+  // ===========================================================================
+
+  // Each record is written as its snapshot, then its 16-byte record. A
+  // snapshot beat that carries a read error is never sent, which stops the
+  // records at the failing one until the flush.
+
+  wr_state_e                 wr_state_q;
+  logic      [ AxiAddrW-1:0] rec_addr_q;
+  logic      [ AxiAddrW-1:0] snap_addr_q;
+  logic      [ WrBeatsW-1:0] snap_beats;
+  logic      [ WrBeatsW-1:0] beat_q;
+  logic      [ AxiStrbW-1:0] last_strb;
+  logic                      snap_last;
+  logic                      wr_cmd_take;
+  logic                      wr_beat_take;
+  logic      [OutstandW-1:0] outstanding_q;
+  logic      [ AxiDataW-1:0] record;
+
+  assign snap_beats   = WrBeatsW'((ChanCntW'(3) + cfg_i.channels) >> 2);
+  assign snap_last    = (beat_q == snap_beats - 1'b1);
+  assign wr_cmd_take  = wr_cmd_valid_o && wr_cmd_ready_i;
+  assign wr_beat_take = wr_beat_valid_o && wr_beat_ready_i;
+  assign snap_pop     = (wr_state_q == WrSnapBeat) && wr_beat_take;
+  assign head_pop     = (wr_state_q == WrRecBeat) && wr_beat_take;
+
+  always_comb begin
+    unique case (cfg_i.channels[1:0])
+      2'd1:    last_strb = 16'h000F;
+      2'd2:    last_strb = 16'h00FF;
+      2'd3:    last_strb = 16'h0FFF;
+      default: last_strb = 16'hFFFF;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_state_q <= WrIdle;
+      beat_q     <= '0;
+    end else if (flush_i) begin
+      wr_state_q <= WrIdle;
+      beat_q     <= '0;
+    end else begin
+      unique case (wr_state_q)
+        WrIdle: begin
+          if (head_valid && !halt_q && 32'(outstanding_q) <= OutstandMax) begin
+            wr_state_q <= cfg_i.snap_en ? WrSnapCmd : WrRecCmd;
+          end
+        end
+        WrSnapCmd: begin
+          if (wr_cmd_take) begin
+            wr_state_q <= WrSnapBeat;
+            beat_q     <= '0;
+          end
+        end
+        WrSnapBeat: begin
+          if (wr_beat_take) begin
+            beat_q <= beat_q + 1'b1;
+            if (snap_last) begin
+              wr_state_q <= WrRecCmd;
+            end
+          end
+        end
+        WrRecCmd: begin
+          if (wr_cmd_take) begin
+            wr_state_q <= WrRecBeat;
+          end
+        end
+        default: begin
+          if (wr_beat_take) begin
+            wr_state_q <= WrIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      rec_addr_q  <= cfg_i.rec_base;
+      snap_addr_q <= cfg_i.snap_base;
+    end else if (head_pop) begin
+      rec_addr_q  <= rec_addr_q + AxiAddrW'(RecordBytes);
+      snap_addr_q <= snap_addr_q + AxiAddrW'(cfg_i.snap_stride);
+    end
+  end
+
+  // Record layout
+  always_comb begin
+    record                          = '0;
+    record[0+:RangeW]               = head.range_bin;
+    record[16+:DopplerW]            = head.doppler;
+    record[RecFlagDoppler]          = head.dflag;
+    record[RecFlagRange]            = head.rflag;
+    record[RecFlagEdge]             = head.one_sided;
+    record[RecFlagSnap]             = cfg_i.snap_en;
+    record[WordBits+:PowerW]        = head.power;
+    record[2*WordBits+:WordBits]    = head.z[WordBits-1:0];
+    record[3*WordBits+:ZW-WordBits] = head.z[ZW-1:WordBits];
+    record[3*WordBits+16+:MarginW]  = head.margin;
+  end
+
+  always_comb begin
+    wr_cmd_valid_o = 1'b0;
+    wr_cmd_o       = '0;
+    unique case (wr_state_q)
+      WrSnapCmd: begin
+        wr_cmd_valid_o = 1'b1;
+        wr_cmd_o.addr  = snap_addr_q;
+        wr_cmd_o.beats = snap_beats;
+      end
+      WrRecCmd: begin
+        wr_cmd_valid_o = 1'b1;
+        wr_cmd_o.addr  = rec_addr_q;
+        wr_cmd_o.beats = WrBeatsW'(1);
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    wr_beat_valid_o = 1'b0;
+    wr_beat_o       = '0;
+    unique case (wr_state_q)
+      WrSnapBeat: begin
+        wr_beat_valid_o = snap_valid && !snap_beat.err;
+        wr_beat_o.data  = snap_beat.data;
+        wr_beat_o.strb  = snap_last ? last_strb : '1;
+        wr_beat_o.last  = snap_last;
+      end
+      WrRecBeat: begin
+        wr_beat_valid_o = 1'b1;
+        wr_beat_o.data  = record;
+        wr_beat_o.strb  = '1;
+        wr_beat_o.last  = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Acknowledgements and record count
+  // ===========================================================================
+
+  // Acknowledgements come in command order. With snapshots they alternate
+  // between a snapshot and its record, so a phase bit tells them apart. They
+  // are counted through a flush, because the writes issued before it still
+  // complete.
+
+  logic                 ack_record;
+  logic                 phase_q;
+  logic                 frozen_q;
+  logic [RecLimitW-1:0] rec_count_q;
+
+  assign ack_record = !cfg_i.snap_en || phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      phase_q       <= 1'b0;
+      frozen_q      <= 1'b0;
+      halt_q        <= 1'b0;
+      rec_count_q   <= '0;
+    end else if (job_start_i) begin
+      outstanding_q <= '0;
+      phase_q       <= 1'b0;
+      frozen_q      <= 1'b0;
+      halt_q        <= 1'b0;
+      rec_count_q   <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + OutstandW'(wr_cmd_take) - OutstandW'(wr_ack_valid_i);
+      if (wr_ack_valid_i) begin
+        phase_q <= cfg_i.snap_en && !phase_q;
+        if (wr_ack_err_i) begin
+          frozen_q <= 1'b1;
+          halt_q   <= 1'b1;
+        end else if (ack_record && !frozen_q) begin
+          rec_count_q <= rec_count_q + 1'b1;
+        end
+      end
+      if (wr_state_q == WrSnapBeat && snap_valid && snap_beat.err && !flush_i) begin
+        halt_q <= 1'b1;
+      end
+    end
+  end
+
+  assign rec_count_o = rec_count_q;
+
+  // ===========================================================================
+  // Completion
+  // ===========================================================================
+
+  assign finish = active_q && end_seen_q && cur_free && !head_valid && (wr_state_q == WrIdle)
+                && (outstanding_q == '0) && !halt_q;
+  assign done_o = finish;
+  assign busy_o = active_q || !cur_free || head_valid || (wr_state_q != WrIdle) || snap_busy;
+
+  cfg_t unused_cfg;
+  logic unused_count;
+  logic unused_last;
+
+  assign unused_cfg   = cfg_i;
+  assign unused_count = ^queue_count;
+  assign unused_last  = det_i.last ^ snap_beat.last;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `EU_ASSERT_KNOWN(det_valid_known, det_valid_i)
+  `EU_ASSERT_KNOWN(ack_valid_known, wr_ack_valid_i)
+  `EU_ASSERT(start_when_idle, start_i |-> !busy_o)
+  `EU_ASSERT(det_in_pass, det_valid_i |-> active_q || flush_i)
+  `EU_ASSERT(end_is_last, det_valid_i && !det_i.det |-> det_i.last)
+  `EU_ASSERT(record_below_limit, new_record |-> index_q < cfg_i.rec_limit)
+  `EU_ASSERT(acks_expected, wr_ack_valid_i |-> outstanding_q != '0)
+  `EU_ASSERT(outstanding_bounded, 32'(outstanding_q) <= OutstandMax + 2)
+  `EU_ASSERT(count_below_index, rec_count_q <= index_q)
+  `EU_ASSERT(snap_beats_whole, snap_pop && snap_last |-> snap_beat.last)
+  `EU_ASSERT(snap_beats_inner, snap_pop && !snap_last |-> !snap_beat.last)
+  `EU_ASSERT(snapshot_only, cmd_valid_o |-> cfg_i.snap_en)
+  `EU_ASSERT_STABLE_HS(gather_stable, cmd_valid_o, cmd_ready_i || flush_i, cmd_o)
+  `EU_ASSERT_STABLE_HS(wr_cmd_stable, wr_cmd_valid_o, wr_cmd_ready_i || flush_i, wr_cmd_o)
+  `EU_ASSERT_STABLE_HS(wr_beat_stable, wr_beat_valid_o, wr_beat_ready_i || flush_i, wr_beat_o)
+
+endmodule
