@@ -4,7 +4,5 @@
 
 `verilator_config
 
-// The package serves every unit, and a unit testbench imports it whole.
-
 // The read model class belongs to this testbench only.
 lint_off -rule DECLFILENAME -file "*dv/unit/pk/tb_pkdet.sv" -match "*RdModel*"
