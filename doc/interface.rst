@@ -111,8 +111,8 @@ first clock edge after reset and then stays high.
 2.2 Reset
 ---------
 
-rst_ni resets all control state. RAM contents are not reset and are never
-read before they are written within a job. While rst_ni is low no port
+rst_ni resets all control state. RAM contents are not reset, and no value read
+from a RAM is used before it was written within the job. While rst_ni is low no port
 accepts or starts a transfer: pready_o, awvalid_o, wvalid_o, bready_o,
 arvalid_o and rready_o are low and irq_o is low. Because AXI requires both
 ends of an interface to be reset together, rst_ni must be asserted together
@@ -217,10 +217,15 @@ PROD_IDX written while a descriptor is fetched or run  The running descriptor is
 PROD_IDX written with a value of RING_SIZE or more     The write is ignored and PROD_ERR is set.
 RING_BASE or RING_SIZE written while ENABLE or BUSY    The write is ignored.
 RING_SIZE written while neither ENABLE nor BUSY        RING_SIZE takes the value, and PROD_IDX
-                                                       and CONS_IDX are cleared.
+                                                       and CONS_IDX are cleared. A value outside
+                                                       2 to 4096 is ignored.
 ENABLE cleared while BUSY                              The running descriptor completes normally.
                                                        No further descriptor is started.
 ABORT written while not BUSY                           No effect.
+ABORT written during the fetch or validation           No flush is needed. The descriptor
+                                                       completes with CONFIG if it fails
+                                                       validation, otherwise with ABORTED, and
+                                                       makes no data access.
 ABORT written after the completion write is issued     No effect. The descriptor completes with
                                                        the code it already had.
 ABORT written again during a flush                     No effect.
@@ -396,7 +401,9 @@ Code  Name      Meaning
 4     ABORTED   Software aborted the job
 ====  ========  ============================================================
 
-The counts are those of the job up to its end. For CONFIG they are 0. For
+The counts are those of the job up to its end. For a descriptor that ended
+before its job started (CONFIG, a fetch error, or an abort during the fetch
+or validation) they are 0, and RULE is 0 unless the code is CONFIG. For
 ABORTED and AXI they depend on timing, except that REC_COUNT still obeys
 section 11.3. ERR_ADDR and ERR_INFO are 0 unless the code is AXI.
 
@@ -688,7 +695,8 @@ Error response on the completion write           The error is recorded in the ER
 
 Any data error response received before the completion write gives code AXI
 with the first failing address, whether an abort came before it or after
-it. Of several errors the first received is reported. A descriptor whose
+it. Of several errors the first received is reported, and a read error and a
+write error received in the same cycle count as the read error first. A descriptor whose
 fetch failed is treated as having IRQ_EN clear.
 
 A flush ends a job early. No unit starts new work. Outstanding reads are
@@ -712,8 +720,9 @@ PERF_SPAN     Cycles from the first to the last accepted sample, inclusive
 PERF_STALL    Cycles in the Doppler pass in which FFT output was held because
               the accumulator region was still in use by the Doppler CFAR
               sweep or the power-map write-out
-PERF_JOB      Cycles from the descriptor fetch to the completion response of
-              the most recent descriptor (updated by every descriptor)
+PERF_JOB      Cycles from the first cycle of the descriptor fetch request to
+              the cycle of its completion response, inclusive, of the most
+              recent descriptor (updated by every descriptor)
 ============  ================================================================
 
 The FFT input rate is PERF_SAMPLES / (2·PERF_SPAN), against two samples per

@@ -1,0 +1,413 @@
+// =============================================================================
+// eu_fft.sv : window and 2-parallel Doppler FFT
+// =============================================================================
+
+`include "eu_assert.svh"
+
+module eu_fft
+  import eu_pkg::*;
+  import eu_fft_pkg::*;
+(
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  cfg_t cfg_i,
+    input  logic job_start_i,
+    input  logic win_start_i,
+    output logic win_done_o,
+    input  logic flush_i,
+
+    // Window read client
+    output logic     win_cmd_valid_o,
+    input  logic     win_cmd_ready_i,
+    output rd_cmd_t  win_cmd_o,
+    input  logic     win_rsv_valid_i,
+    output logic     win_rsv_ready_o,
+    input  rd_rsv_t  win_rsv_i,
+    input  logic     win_data_valid_i,
+    input  rd_beat_t win_data_i,
+
+    // Lines from the corner turn
+    input  logic    in_valid_i,
+    output logic    in_ready_o,
+    input  fft_in_t in_i,
+
+    // Spectra to channel integration
+    output logic     out_valid_o,
+    input  logic     out_ready_i,
+    output fft_out_t out_o,
+
+    // Doppler-cube write client
+    output logic     dc_cmd_valid_o,
+    input  logic     dc_cmd_ready_i,
+    output wr_cmd_t  dc_cmd_o,
+    output logic     dc_beat_valid_o,
+    input  logic     dc_beat_ready_i,
+    output wr_beat_t dc_beat_o,
+    input  logic     dc_ack_valid_i,
+    input  logic     dc_ack_err_i,
+
+    output logic               in_fire_o,
+    output logic [SatCntW-1:0] sat_count_o,
+    output logic               busy_o
+);
+
+  localparam int unsigned TagSlots = 4;
+  localparam int unsigned SatSumW = $clog2(SatSources * LaneSatW + 1);
+  localparam logic [DepthW-1:0] FillMax = '1;
+
+  typedef struct packed {
+    cplx_t               x0;
+    cplx_t               x1;
+    logic [HalfBinW-1:0] k;
+    logic                last;
+  } out_pair_t;
+
+  // ===========================================================================
+  // Input register and advance
+  // ===========================================================================
+
+  // The pipeline advances as a whole. Within a pass it only moves with a new
+  // pair, so lines stay back to back and every position's time within its line
+  // follows from the advance count. After the last pair of the pass it moves
+  // with bubbles until the last line is out.
+
+  logic               in_valid_q;
+  cplx_t              in_s0_q;
+  cplx_t              in_s1_q;
+  logic  [ TimeW-1:0] in_time_q;
+  logic               end_seen_q;
+  logic               in_fire;
+  logic               in_end;
+  logic               draining;
+  logic               en;
+  logic               skid_ready;
+  logic  [DepthW-1:0] fill_q;
+  logic  [DepthW-1:0] drain_q;
+  logic  [ TimeW-1:0] time_q;
+  logic  [DepthW-1:0] out_depth;
+  logic  [ TimeW-1:0] half_mask;
+  logic               pass_end;
+
+  assign in_ready_o = !flush_i && !end_seen_q && (!in_valid_q || skid_ready);
+  assign in_fire    = in_valid_i && in_ready_o;
+  assign in_fire_o  = in_fire;
+  assign in_end     = in_i.last && in_i.tag.last_job;
+  assign draining   = end_seen_q && !in_valid_q;
+  assign en         = skid_ready && (in_valid_q || draining) && !flush_i;
+  assign pass_end   = en && draining && (drain_q == out_depth - 1'b1);
+  assign half_mask  = TimeW'((1 << (cfg_i.fft_log2 - 1)) - 1);
+
+  always_comb begin
+    out_depth = DepthW'(stage_depth(FftStages - 1));
+    for (int unsigned stage = 0; stage < FftStages; stage++) begin
+      if (32'(cfg_i.fft_log2) == stage + 1) begin
+        out_depth = DepthW'(stage_depth(stage));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      end_seen_q <= 1'b0;
+      fill_q     <= '0;
+      drain_q    <= '0;
+      time_q     <= '0;
+    end else if (flush_i || pass_end) begin
+      in_valid_q <= 1'b0;
+      end_seen_q <= 1'b0;
+      fill_q     <= '0;
+      drain_q    <= '0;
+      time_q     <= '0;
+    end else begin
+      if (in_fire) begin
+        in_valid_q <= 1'b1;
+      end else if (en) begin
+        in_valid_q <= 1'b0;
+      end
+      if (in_fire && in_end) begin
+        end_seen_q <= 1'b1;
+      end
+      if (en) begin
+        fill_q <= (fill_q == FillMax) ? fill_q : fill_q + 1'b1;
+        time_q <= time_q + 1'b1;
+      end
+      if (en && draining) begin
+        drain_q <= drain_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire) begin
+      in_s0_q   <= in_i.s0;
+      in_s1_q   <= in_i.s1;
+      in_time_q <= TimeW'(in_i.t);
+    end
+  end
+
+  // the pair at a depth entered the pipeline in this pass
+  function automatic logic at_depth(input logic [DepthW-1:0] fill, input logic [DepthW-1:0] drain,
+                                    input logic [DepthW-1:0] depth);
+    return (fill >= depth) && (drain < depth);
+  endfunction
+
+  // ===========================================================================
+  // Window
+  // ===========================================================================
+
+  cplx_t                stage_in0   [ FftStages];
+  cplx_t                stage_in1   [ FftStages];
+  cplx_t                stage_out0  [ FftStages];
+  cplx_t                stage_out1  [ FftStages];
+  logic  [LaneSatW-1:0] sat_flags   [SatSources];
+  logic                 window_busy;
+
+  eu_fft_window u_window (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fft_log2_i  (cfg_i.fft_log2),
+      .win_base_i  (cfg_i.win_base),
+      .flush_i     (flush_i),
+      .win_start_i (win_start_i),
+      .win_done_o  (win_done_o),
+      .cmd_valid_o (win_cmd_valid_o),
+      .cmd_ready_i (win_cmd_ready_i),
+      .cmd_o       (win_cmd_o),
+      .rsv_valid_i (win_rsv_valid_i),
+      .rsv_ready_o (win_rsv_ready_o),
+      .rsv_i       (win_rsv_i),
+      .data_valid_i(win_data_valid_i),
+      .data_i      (win_data_i),
+      .en_i        (en),
+      .time_i      (in_time_q),
+      .in0_i       (in_s0_q),
+      .in1_i       (in_s1_q),
+      .out0_o      (stage_in0[0]),
+      .out1_o      (stage_in1[0]),
+      .sat_o       (sat_flags[0]),
+      .busy_o      (window_busy)
+  );
+
+  // ===========================================================================
+  // Stages
+  // ===========================================================================
+
+  for (genvar stage = 0; stage < FftStages; stage++) begin : gen_stage
+
+    eu_fft_bfly #(
+        .Stage(stage)
+    ) u_bfly (
+        .clk_i  (clk_i),
+        .en_i   (en),
+        .halve_i(cfg_i.stage_scale[stage]),
+        .time_i (time_q - TimeW'(stage_input_depth(stage))),
+        .in0_i  (stage_in0[stage]),
+        .in1_i  (stage_in1[stage]),
+        .out0_o (stage_out0[stage]),
+        .out1_o (stage_out1[stage]),
+        .sat_o  (sat_flags[stage+1])
+    );
+
+    if (stage < FftStages - 1) begin : gen_commutator
+      logic swap;
+
+      // time bit s of the pair entering the commutator
+      assign swap = 1'((time_q - TimeW'(stage_depth(stage))) >> stage);
+
+      eu_fft_commutator #(
+          .Delay(1 << stage)
+      ) u_commutator (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .en_i  (en),
+          .swap_i(swap),
+          .in0_i (stage_out0[stage]),
+          .in1_i (stage_out1[stage]),
+          .out0_o(stage_in0[stage+1]),
+          .out1_o(stage_in1[stage+1])
+      );
+    end
+
+  end
+
+  // ===========================================================================
+  // Saturation count
+  // ===========================================================================
+
+  logic [SatSumW-1:0] sat_sum;
+  logic [SatSumW-1:0] sat_sum_q;
+  logic [SatCntW-1:0] sat_count_q;
+  logic [  SatCntW:0] sat_total;
+
+  // Stages past L-1 run on whatever reaches them and are not counted.
+  always_comb begin
+    sat_sum = '0;
+    if (at_depth(fill_q, drain_q, DepthW'(WindowDepth))) begin
+      for (int part = 0; part < LaneSatW; part++) begin
+        sat_sum += SatSumW'(sat_flags[0][part]);
+      end
+    end
+    for (int unsigned stage = 0; stage < FftStages; stage++) begin
+      if ((stage < 32'(cfg_i.fft_log2)) && at_depth(
+              fill_q, drain_q, DepthW'(stage_depth(stage))
+          )) begin
+        for (int part = 0; part < LaneSatW; part++) begin
+          sat_sum += SatSumW'(sat_flags[stage+1][part]);
+        end
+      end
+    end
+  end
+
+  assign sat_total = {1'b0, sat_count_q} + (SatCntW + 1)'(sat_sum_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_sum_q   <= '0;
+      sat_count_q <= '0;
+    end else if (job_start_i) begin
+      sat_sum_q   <= '0;
+      sat_count_q <= '0;
+    end else begin
+      sat_sum_q   <= en ? sat_sum : '0;
+      sat_count_q <= sat_total[SatCntW] ? '1 : sat_total[SatCntW-1:0];
+    end
+  end
+
+  assign sat_count_o = sat_count_q;
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+
+  out_pair_t tap;
+  logic      tap_valid;
+  logic      skid_valid;
+  out_pair_t skid_pair;
+  logic      dcw_room;
+  logic      out_fire;
+
+  always_comb begin
+    tap.x0 = stage_out0[FftStages-1];
+    tap.x1 = stage_out1[FftStages-1];
+    for (int unsigned stage = 0; stage < FftStages; stage++) begin
+      if (32'(cfg_i.fft_log2) == stage + 1) begin
+        tap.x0 = stage_out0[stage];
+        tap.x1 = stage_out1[stage];
+      end
+    end
+  end
+
+  assign tap.k     = (time_q - TimeW'(out_depth)) & half_mask;
+  assign tap.last  = (tap.k == half_mask);
+  assign tap_valid = at_depth(fill_q, drain_q, out_depth);
+
+  eu_skid #(
+      .Width($bits(out_pair_t))
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (en && tap_valid),
+      .in_ready_o (skid_ready),
+      .in_data_i  (tap),
+      .out_valid_o(skid_valid),
+      .out_ready_i(out_ready_i && dcw_room),
+      .out_data_o (skid_pair)
+  );
+
+  // Line tags wait here while their pairs are in the pipeline
+  logic                               tag_ready;
+  logic                               tag_valid;
+  line_tag_t                          tag_head;
+  logic      [$clog2(TagSlots+1)-1:0] tag_count;
+
+  eu_fifo #(
+      .Width($bits(line_tag_t)),
+      .Depth(TagSlots)
+  ) u_tags (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (in_fire && (in_i.t == '0)),
+      .in_ready_o (tag_ready),
+      .in_data_i  (in_i.tag),
+      .out_valid_o(tag_valid),
+      .out_ready_i(out_fire && skid_pair.last),
+      .out_data_o (tag_head),
+      .count_o    (tag_count)
+  );
+
+  assign out_valid_o = skid_valid && dcw_room;
+  assign out_fire    = out_valid_o && out_ready_i;
+  assign out_o.x0    = skid_pair.x0;
+  assign out_o.x1    = skid_pair.x1;
+  assign out_o.k     = skid_pair.k;
+  assign out_o.tag   = tag_head;
+  assign out_o.last  = skid_pair.last;
+
+  // ===========================================================================
+  // Doppler-cube writer
+  // ===========================================================================
+
+  logic dcw_busy;
+
+  eu_fft_dcw u_dcw (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fft_log2_i       (cfg_i.fft_log2),
+      .range_start_i    (cfg_i.range_start),
+      .dc_base_i        (cfg_i.dc_base),
+      .dc_range_stride_i(cfg_i.dc_range_stride),
+      .dc_chan_stride_i (cfg_i.dc_chan_stride),
+      .job_start_i      (job_start_i),
+      .flush_i          (flush_i),
+      .offer_k_i        (skid_pair.k),
+      .room_o           (dcw_room),
+      .take_i           (out_fire),
+      .x0_i             (skid_pair.x0),
+      .x1_i             (skid_pair.x1),
+      .k_i              (skid_pair.k),
+      .tag_i            (tag_head),
+      .cmd_valid_o      (dc_cmd_valid_o),
+      .cmd_ready_i      (dc_cmd_ready_i),
+      .cmd_o            (dc_cmd_o),
+      .beat_valid_o     (dc_beat_valid_o),
+      .beat_ready_i     (dc_beat_ready_i),
+      .beat_o           (dc_beat_o),
+      .ack_valid_i      (dc_ack_valid_i),
+      .busy_o           (dcw_busy)
+  );
+
+  // Write errors reach the job controller from the write engine
+  logic unused_ack_err;
+  assign unused_ack_err = dc_ack_err_i;
+
+  assign busy_o = in_valid_q || end_seen_q || (fill_q != '0) || skid_valid || tag_valid ||
+                  (sat_sum_q != '0) || window_busy || dcw_busy;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic unused_count;
+  assign unused_count = ^{tag_count, tag_ready};
+
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_i;
+
+  `EU_ASSERT_STABLE_HS(out_stable, out_valid_o, out_ready_i || flush_i, out_o)
+  `EU_ASSERT_STABLE_HS(in_stable, in_valid_i, in_ready_o || flush_i, in_i)
+  `EU_ASSERT_KNOWN(in_valid_known, in_valid_i)
+  `EU_ASSERT_KNOWN(out_ready_known, out_ready_i)
+  `EU_ASSERT(in_time_in_order, in_valid_q |-> in_time_q == (time_q & half_mask))
+  `EU_ASSERT(in_time_in_line, in_valid_i |-> (TimeW'(in_i.t) & ~half_mask) == '0)
+  `EU_ASSERT(in_last_at_end, in_valid_i |-> in_i.last == (TimeW'(in_i.t) == half_mask))
+  `EU_ASSERT(tag_slot_free, in_fire && (in_i.t == '0) |-> tag_ready)
+  `EU_ASSERT(out_has_tag, skid_valid |-> tag_valid)
+  `EU_ASSERT(drain_bounded, drain_q < out_depth)
+  `EU_ASSERT(no_input_while_loading, in_valid_i |-> !window_busy)
+  `EU_ASSERT(size_known, in_valid_i |-> 32'(cfg_i.fft_log2) inside {[FftLog2Min : FftLog2Max]})
+  `EU_ASSERT_KNOWN(out_known, out_valid_o ? out_o : '0)
+
+endmodule
