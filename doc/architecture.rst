@@ -247,8 +247,9 @@ Store              Contents                  kbit
 Corner turn        8192 x 32, banked         256
 Tile accumulator   8192 x 32, banked         256
 Line buffer        3 x 1024 x 32             96
-FFT delay lines    delays over 4,096 bits    24
-Window table       512 x 16                  8
+FFT delay line     stage 7, 128 x 64         8
+Window table       256 x 32                  8
+Doppler-cube buf   128 x 128                 16
 Write-data FIFO    64 x 145, 3 macros        12
 Total                                        652
 =================  ========================  ======

@@ -20,6 +20,7 @@
 #define MAX_WATCH    8
 #define MAX_GROUPS   8
 #define SHOW_MISMATCH 12
+#define MAX_NEED     512
 
 /* ===========================================================================
  * Case state
@@ -51,8 +52,15 @@ typedef struct {
   uint64_t  desc_addr;
   eu_desc_t desc;
   unsigned  note;
+  unsigned  plan;
   unsigned  code;
   uint32_t  cpl_bursts;
+  uint32_t  model_records;
+  uint64_t  err_addr;
+  uint32_t  err_info;
+  uint64_t  words[EU_ACC_TAGS];
+  uint32_t  perf_job;
+  int       perf_valid;
 } job_t;
 
 typedef struct {
@@ -67,6 +75,12 @@ typedef struct {
 } watch_t;
 
 typedef enum { INV_NONE = 0, INV_SLICES, INV_SCALE } inv_kind_t;
+
+typedef struct {
+  unsigned job;
+  unsigned k;
+  unsigned r;
+} cell_t;
 
 typedef struct {
   char       name[48];
@@ -93,6 +107,12 @@ typedef struct {
   unsigned   inv_size;
   unsigned   inv_shift;
   uint64_t   work;
+  int        step;
+  int        explicit_status;
+  int        (*post)(void);
+  cell_t     need[MAX_NEED];
+  unsigned   needs;
+  unsigned   twin[2];
   uint32_t   exp_irq;
   uint32_t   exp_jobs;
   int        checked;
@@ -729,6 +749,25 @@ static void case_overflow(void) {
   add_job(0, &exact);
 }
 
+static int post_snapshots(void) {
+  const job_t *with = &S.job[0][S.twin[0]], *without = &S.job[0][S.twin[1]];
+  uint32_t     records = eu_mem_rd32(S.dut, with->desc_addr + EU_CPL_REC_COUNT);
+  if (!with->perf_valid || !without->perf_valid || records == 0) {
+    printf("ERROR: no PERF_JOB reading for the snapshot twins (%d, %d) or no records (%u)\n",
+           with->perf_valid, without->perf_valid, records);
+    return 1;
+  }
+  double per = ((double)with->perf_job - (double)without->perf_job) / records;
+  printf("SNAP: PERF_JOB %u cycles with snapshots and %u without, %u records of %u channels: "
+         "%.0f cycles (%.2f us at 425 MHz) per gathered detection, read latency 120 to 200\n",
+         with->perf_job, without->perf_job, records, with->desc.chan, per, per / 425.0);
+  if (per <= 0) {
+    printf("ERROR: snapshots cost no cycles\n");
+    return 1;
+  }
+  return 0;
+}
+
 static void case_snapshots(void) {
   eu_scene_t     s;
   const unsigned chans[3] = {5, 8, 1};
@@ -743,6 +782,29 @@ static void case_snapshots(void) {
     fill_doppler_inputs(&d, &s, EU_WIN_HANN, l.lo, l.hi);
     add_job(0, &d);
   }
+
+  /* Range-only twins at 192 channels, with and without snapshots, for the
+   * cost of a gather */
+  eu_desc_t d = job_default(5, 192, 500, 40);
+  d.pass      = EU_PASS_RANGE;
+  d.peak_en   = 0;
+  d.combine   = EU_COMBINE_OR;
+  d.snap_en   = 1;
+  layout_t l  = layout_for(&d);
+  place(&d, &l);
+  eu_scene_init(&s, 3000);
+  eu_scene_random(&s, &S.rng, l.lo, l.hi, 32, 20, 50000, 300000);
+  eu_gen_power_map(S.init, &S.rng, &d, l.lo, l.hi, &s, 0.002, 0, 0);
+  fill_dc(&d);
+  S.twin[0] = add_job(0, &d);
+
+  eu_desc_t plain = d;
+  plain.snap_en   = 0;
+  plain.rec_base  = alloc(16ull * (l.records + 1));
+  S.twin[1]       = add_job(0, &plain);
+  S.post          = post_snapshots;
+  set_knob("rd_lat_min", 120);
+  set_knob("rd_lat_max", 200);
 }
 
 /* Range-only jobs with targets on the first and last cells */
@@ -958,6 +1020,252 @@ static void case_perf_aligned(void) { perf_case(7, 16, 0, 256, 1); }
 static void case_perf_unaligned(void) { perf_case(7, 16, 237, 256, 1); }
 static void case_perf_d512(void) { perf_case(9, 8, 16, 48, 0); }
 
+/* ===========================================================================
+ * Range edges, false alarms, aborts and errors
+ * =========================================================================== */
+
+/* Records of a job in one image that hold a range detection at (k, r) */
+static int has_record(const eu_mem_t *mem, const eu_desc_t *d, uint32_t count, unsigned k,
+                      unsigned r) {
+  for (uint32_t i = 0; i < count; i++) {
+    uint32_t w0 = eu_mem_rd32(mem, d->rec_base + 16ull * i);
+    if (EU_REC_DOPPLER(w0) == k && EU_REC_RANGE(w0) == r && (w0 & EU_REC_RFLAG)) return 1;
+  }
+  return 0;
+}
+
+/* CA decision of a CUT with the mirror taken about the edge cell itself
+ * (index -j read as j), which puts CUTs near an edge into their own estimate */
+static int reflected_decision(const eu_desc_t *d, unsigned k, unsigned i) {
+  const eu_cfar_cfg_t *c = &d->rcfar;
+  int                  r = (int)d->range_count, w = (int)(c->p + c->g);
+  uint64_t             z = 0;
+  for (int j = 0; j < (int)c->p; j++) {
+    int at[2] = {(int)i - w + j, (int)i + (int)c->g + 1 + j};
+    for (int e = 0; e < 2; e++) {
+      int x = at[e] < 0 ? -at[e] : at[e] > r - 1 ? 2 * (r - 1) - at[e] : at[e];
+      z += eu_mem_rd32(S.init, d->pm_base + (uint64_t)k * d->pm_row_stride +
+                                   4ull * (d->range_start + (unsigned)x)) & 0x7FFFFFFFu;
+    }
+  }
+  uint32_t x = eu_mem_rd32(S.init, d->pm_base + (uint64_t)k * d->pm_row_stride +
+                                       4ull * (d->range_start + i)) & 0x7FFFFFFFu;
+  return eu_cfar_decide(x, z, c->m, c->e);
+}
+
+static int post_targets(void) {
+  int      errors = 0;
+  unsigned n      = 0;
+  while (n < S.needs) {
+    const job_t *j     = &S.job[0][S.need[n].job];
+    uint32_t     count = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_REC_COUNT);
+    unsigned     total = 0, dut_found = 0, model_found = 0, reflected = 0;
+    for (; n < S.needs && &S.job[0][S.need[n].job] == j; n++, total++) {
+      reflected += reflected_decision(&j->desc, S.need[n].k, S.need[n].r - j->desc.range_start);
+      int in_dut   = has_record(S.dut, &j->desc, count, S.need[n].k, S.need[n].r);
+      int in_model = has_record(S.exp, &j->desc, j->model_records, S.need[n].k, S.need[n].r);
+      dut_found += in_dut;
+      model_found += in_model;
+      if ((!in_dut || !in_model) && errors < SHOW_MISMATCH)
+        printf("ERROR: descriptor %u: target at k=%u r=%u (index %u) missing from the %s records\n",
+               j->slot, S.need[n].k, S.need[n].r, S.need[n].r - j->desc.range_start,
+               !in_dut && !in_model ? "DUT and model" : !in_dut ? "DUT" : "model");
+      errors += !in_dut || !in_model;
+    }
+    printf("edge targets, descriptor %u (P %u, G %u, R %u): %u of %u in the DUT records, %u in "
+           "the model records, %u records in all, %u detected with the mirror about the edge cell\n",
+           j->slot, j->desc.rcfar.p, j->desc.rcfar.g, j->desc.range_count, dut_found, total,
+           model_found, count, reflected);
+
+    /* the stimulus must tell the two mirrors apart */
+    if (reflected != 0) {
+      printf("ERROR: descriptor %u: %u targets survive the mirror about the edge cell\n", j->slot,
+             reflected);
+      errors++;
+    }
+  }
+  return errors;
+}
+
+/* Quiet exponential map with strong targets next to both range edges. Each
+ * Doppler row holds one target per edge, at index 2 + (k mod span) from the
+ * start and as far from the end, so a CUT that entered its own estimate
+ * through the mirror would raise its threshold above its own power. */
+static void edge_self_job(unsigned p, unsigned g, unsigned rs, unsigned rc, unsigned span) {
+  eu_scene_t  s;
+  const double mean = 40000.0;
+  eu_desc_t   d    = job_default(5, 1, rs, rc);
+  d.pass           = EU_PASS_RANGE;
+  d.edge           = 0;
+  d.peak_en        = 0;
+  d.combine        = EU_COMBINE_RANGE;
+  set_cfar(&d.rcfar, EU_MODE_CA, p, g, 0, 1, ca_scale(p, 1e-4));
+  layout_t l = layout_for(&d);
+  place(&d, &l);
+  eu_scene_init(&s, mean);
+  eu_gen_power_map(S.init, &S.rng, &d, l.lo, l.hi, &s, 0.0, 0, 0);
+  unsigned job = add_job(0, &d);
+  for (unsigned k = 0; k < dsize(&d); k++) {
+    unsigned index[2] = {2 + k % span, rc - 3 - k % span};
+    for (unsigned e = 0; e < 2; e++) {
+      unsigned r = rs + index[e];
+      eu_mem_wr32(S.init, d.pm_base + (uint64_t)k * d.pm_row_stride + 4ull * r,
+                  (uint32_t)(1000.0 * mean));
+      S.need[S.needs++] = (cell_t){job, k, r};
+    }
+  }
+}
+
+static void case_edge_cut_self(void) {
+  new_ring(0, 4);
+  edge_self_job(4, 1, 100, 40, 1);
+  edge_self_job(16, 2, 300, 80, 8);
+  S.post = post_targets;
+}
+
+/* Requirement 5: Sum_2 with 16 cells per side and kn = 16 over about 10^6
+ * exponential cells. The scale is the model's Monte Carlo multiplier for
+ * Pfa = 10^-4 with 10^6 trials (alpha 24.07, M = 49304, E = 11). */
+#define FALSE_ALARM_MIN 60
+#define FALSE_ALARM_MAX 140
+
+static int post_false_alarm(void) {
+  int      errors = 0;
+  uint64_t cells = 0, dut_total = 0, model_total = 0;
+  for (unsigned n = 0; n < S.ring[0].count; n++) {
+    const job_t *j       = &S.job[0][n];
+    uint32_t     count   = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_REC_COUNT);
+    uint32_t     dropped = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_DROPPED);
+    cells += (uint64_t)dsize(&j->desc) * j->desc.range_count;
+    dut_total += count;
+    model_total += j->model_records;
+    printf("false alarms, descriptor %u: %u in %u cells (model %u), %u dropped\n", j->slot, count,
+           dsize(&j->desc) * j->desc.range_count, j->model_records, dropped);
+    if (dropped != 0 || count != j->model_records) errors++;
+  }
+  int in_range = dut_total >= FALSE_ALARM_MIN && dut_total <= FALSE_ALARM_MAX;
+  printf("%s: %llu false alarms in %llu cells (model %llu), required %d to %d\n",
+         in_range && dut_total == model_total ? "FALSE ALARMS" : "ERROR: FALSE ALARMS",
+         (unsigned long long)dut_total, (unsigned long long)cells,
+         (unsigned long long)model_total, FALSE_ALARM_MIN, FALSE_ALARM_MAX);
+  return errors + !in_range + (dut_total != model_total);
+}
+
+static void case_false_alarm(void) {
+  eu_scene_t     s;
+  const unsigned start[2] = {23, 41}, guard[2] = {0, 2};
+  new_ring(0, 4);
+  for (unsigned n = 0; n < 2; n++) {
+    eu_desc_t d = job_default(9, 1, start[n], 977);
+    d.pass      = EU_PASS_RANGE;
+    d.edge      = 0;
+    d.peak_en   = 0;
+    d.combine   = EU_COMBINE_RANGE;
+    d.rec_limit = 4096;
+    set_cfar(&d.rcfar, EU_MODE_SUM, 16, guard[n], 1, 8, 1.0);
+    d.rcfar.m  = 49304;
+    d.rcfar.e  = 11;
+    layout_t l = layout_for(&d);
+    place(&d, &l);
+    eu_scene_init(&s, 1048576.0);
+    eu_gen_power_map(S.init, &S.rng, &d, l.lo, l.hi, &s, 0.0, 0, 0);
+    add_job(0, &d);
+  }
+  S.post = post_false_alarm;
+}
+
+/* A full job with enough detections for an abort in mid range pass */
+static eu_desc_t flow_job(unsigned rs) {
+  eu_scene_t   s;
+  uint32_t     rec[16][4];
+  eu_desc_t    d = job_default(5, 3, rs, 40);
+  d.combine      = EU_COMBINE_OR;
+  layout_t l     = layout_for(&d);
+  place(&d, &l);
+  standard_scene(&s, &d, 1500, 14);
+  fill_doppler_inputs(&d, &s, EU_WIN_HANN, l.lo, l.hi);
+  if (dry_records(&d, rec, 16, NULL) < 6) {
+    fprintf(stderr, "%s: fewer than 6 detections in the job at %u\n", S.name, rs);
+    abort();
+  }
+  return d;
+}
+
+static void add_planned(const eu_desc_t *d, unsigned plan) {
+  unsigned n       = add_job(0, d);
+  S.job[0][n].plan = plan;
+}
+
+static void case_abort_phases(void) {
+  const unsigned plans[] = {EU_PLAN_FETCH,   EU_PLAN_WINDOW, EU_PLAN_DOPPLER,
+                            EU_PLAN_DRAIN,   EU_PLAN_BETWEEN, EU_PLAN_RANGE,
+                            EU_PLAN_AFTER_CPL, EU_PLAN_IDLE};
+  new_ring(0, 32);
+  for (unsigned i = 0; i < sizeof(plans) / sizeof(plans[0]); i++) {
+    eu_desc_t d = flow_job(40 * i + 5);
+    add_planned(&d, plans[i]);
+
+    /* the next descriptor must run as if nothing had happened */
+    eu_desc_t next = flow_job(40 * i + 25);
+    add_planned(&next, EU_PLAN_NONE);
+  }
+  S.step            = 1;
+  S.explicit_status = 1;
+  set_knob("step", 1);
+  set_knob("rd_lat_min", 100);
+  set_knob("rd_lat_max", 200);
+  set_knob("wr_lat_min", 40);
+  set_knob("wr_lat_max", 200);
+}
+
+static void case_abort_err(void) {
+  eu_scene_t s;
+  new_ring(0, 16);
+
+  /* Doppler-cube write error, abort before and after its response */
+  for (unsigned order = 0; order < 2; order++) {
+    eu_desc_t d = job_default(6, 4, 100 + 200 * order, 48);
+    layout_t  l = layout_for(&d);
+    place(&d, &l);
+    standard_scene(&s, &d, 1500, 6);
+    fill_doppler_inputs(&d, &s, EU_WIN_HANN, l.lo, l.hi);
+    add_planned(&d, order ? EU_PLAN_ERR_ABORT : EU_PLAN_ABORT_ERR);
+    add_inject(d.dc_base + 2ull * d.dc_chan_stride + (uint64_t)(d.range_start + 30) * d.dc_range_stride +
+                   4ull * 5,
+               1, order ? 3 : 2);
+
+    eu_desc_t next = flow_job(150 + 200 * order);
+    add_planned(&next, EU_PLAN_NONE);
+  }
+
+  /* record write error with the abort ahead of its response */
+  uint32_t  rec[64][4];
+  eu_desc_t d = job_default(6, 3, 600, 40);
+  d.pass      = EU_PASS_RANGE;
+  d.peak_en   = 0;
+  d.combine   = EU_COMBINE_OR;
+  layout_t l  = layout_for(&d);
+  place(&d, &l);
+  eu_scene_init(&s, 3000);
+  eu_scene_random(&s, &S.rng, l.lo, l.hi, 64, 12, 50000, 300000);
+  eu_gen_power_map(S.init, &S.rng, &d, l.lo, l.hi, &s, 0.004, 0, 0);
+  if (dry_records(&d, rec, 64, NULL) < 8) {
+    fprintf(stderr, "abort_err: too few detections in the range-only job\n");
+    abort();
+  }
+  add_planned(&d, EU_PLAN_ABORT_ERR);
+  add_inject(d.rec_base + 16 * 3, 1, 2);
+
+  eu_desc_t next = flow_job(700);
+  add_planned(&next, EU_PLAN_NONE);
+
+  S.step            = 1;
+  S.explicit_status = 1;
+  set_knob("step", 1);
+  set_knob("wr_lat_min", 100);
+  set_knob("wr_lat_max", 300);
+}
+
 typedef struct {
   const char *name;
   void (*build)(void);
@@ -975,7 +1283,9 @@ static const case_entry_t cases[] = {
     {"edge_oneside", case_edge_oneside},   {"ordered_modes", case_ordered_modes},
     {"slices", case_slices},               {"scale_inv", case_scale_inv},
     {"perf_aligned", case_perf_aligned},   {"perf_unaligned", case_perf_unaligned},
-    {"perf_d512", case_perf_d512}};
+    {"perf_d512", case_perf_d512},         {"edge_cut_self", case_edge_cut_self},
+    {"abort_err", case_abort_err},         {"false_alarm", case_false_alarm},
+    {"abort_phases", case_abort_phases}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;
@@ -1079,6 +1389,76 @@ void eu_case_note(unsigned phase, unsigned index, unsigned what) {
   if (phase < S.phases && index < S.ring[phase].count) S.job[phase][index].note = what;
 }
 
+unsigned eu_case_plan(unsigned phase, unsigned index) {
+  return phase < S.phases && index < S.ring[phase].count ? S.job[phase][index].plan : 0;
+}
+
+int eu_case_stepped(void) { return S.step; }
+
+static int in_span(uint64_t addr, uint64_t lo, uint64_t hi) {
+  return addr >= (lo & ~15ull) && addr < hi;
+}
+
+/* Job and buffer of a bus address, as job * 16 + access tag, or -1 */
+int eu_case_classify(uint64_t addr, int write) {
+  addr &= EU_MEM_ADDR_MASK;
+  for (unsigned p = 0; p < S.phases; p++) {
+    for (unsigned n = 0; n < S.ring[p].count; n++) {
+      const job_t     *j = &S.job[p][n];
+      const eu_desc_t *d = &j->desc;
+      uint64_t         c = d->chan ? d->chan - 1 : 0;
+      uint64_t         rs = d->range_start, re = d->range_start + d->range_count;
+      uint64_t         dn = dsize(d);
+      int              tag = -1;
+      if (in_span(addr, j->desc_addr, j->desc_addr + EU_CPL_WORD) && !write) tag = EU_ACC_FETCH;
+      else if (in_span(addr, j->desc_addr + EU_CPL_WORD, j->desc_addr + EU_DESC_BYTES) && write)
+        tag = EU_ACC_CPL;
+      else if (eu_desc_validate(d) != 0) continue;
+      else if (!write && in_span(addr, d->win_base, d->win_base + 2 * dn)) tag = EU_ACC_WIN;
+      else if (!write && in_span(addr, d->cube_base + 4 * rs,
+                                 d->cube_base + c * d->cube_chan_stride +
+                                     (dn - 1) * d->cube_chirp_stride + 4 * re))
+        tag = EU_ACC_CUBE;
+      else if (in_span(addr, d->dc_base + rs * d->dc_range_stride,
+                       d->dc_base + c * d->dc_chan_stride + (re - 1) * d->dc_range_stride + 4 * dn))
+        tag = write ? EU_ACC_DC : EU_ACC_GATHER;
+      else if (in_span(addr, d->pm_base + 4 * rs, d->pm_base + (dn - 1) * d->pm_row_stride + 4 * re))
+        tag = write ? EU_ACC_PM_WR : EU_ACC_PM_RD;
+      else if (write && in_span(addr, d->rec_base, d->rec_base + 16ull * d->rec_limit))
+        tag = EU_ACC_REC;
+      else if (write && d->snap_en &&
+               in_span(addr, d->snap_base, d->snap_base + (uint64_t)d->snap_stride * d->rec_limit))
+        tag = EU_ACC_SNAP;
+      if (tag >= 0) return (int)(n * 16 + (unsigned)tag);
+    }
+  }
+  return -1;
+}
+
+/* Whole words committed to memory, per job and buffer */
+void eu_case_wrote(uint64_t addr, unsigned strb) {
+  if (!S.step) return;
+  int where = eu_case_classify(addr, 1);
+  if (where < 0) return;
+  unsigned words = 0;
+  for (unsigned lane = 0; lane < 4; lane++) words += ((strb >> (4 * lane)) & 15u) == 15u;
+  S.job[0][where / 16].words[where % 16] += words;
+}
+
+int eu_case_doppler_written(unsigned phase, unsigned index) {
+  if (phase >= S.phases || index >= S.ring[phase].count) return 0;
+  const job_t     *j  = &S.job[phase][index];
+  const eu_desc_t *d  = &j->desc;
+  uint64_t         pm = (uint64_t)dsize(d) * d->range_count;
+  return j->words[EU_ACC_PM_WR] >= pm && j->words[EU_ACC_DC] >= pm * d->chan;
+}
+
+void eu_case_job_cycles(unsigned phase, unsigned index, uint32_t cycles) {
+  if (phase >= S.phases || index >= S.ring[phase].count) return;
+  S.job[phase][index].perf_job   = cycles;
+  S.job[phase][index].perf_valid = 1;
+}
+
 /* ===========================================================================
  * Expected image
  * =========================================================================== */
@@ -1139,6 +1519,17 @@ static unsigned src_of(eu_acc_t tag) {
   }
 }
 
+/* Aborts placed by the testbench in a given phase of the job */
+static int plan_aborts(unsigned plan) {
+  return plan >= EU_PLAN_FETCH && plan <= EU_PLAN_RANGE;
+}
+static int plan_after_doppler(unsigned plan) {
+  return plan == EU_PLAN_BETWEEN || plan == EU_PLAN_RANGE;
+}
+static int plan_before_range(unsigned plan) {
+  return plan_aborts(plan) && plan != EU_PLAN_RANGE;
+}
+
 static uint64_t inject_addr(const inject_t *in) { return in->dut_fired ? in->dut_addr : in->addr; }
 
 static int      check_errors;
@@ -1178,6 +1569,8 @@ static void job_expect(job_t *j) {
       err_info = (uint32_t)((err_addr >> 32) & 0xFF) | (in->resp << 9);
       eu_model_cpl(S.exp, j->desc_addr, EU_CODE_AXI, &res, err_addr, err_info);
       mask_range(j->desc_addr + EU_CPL_WORD + 0x08, 12);
+      j->err_addr = err_addr;
+      j->err_info = err_info;
       S.exp_irq |= EU_IRQ_FETCH_ERR | EU_IRQ_JOB_ERR;
       return;
     }
@@ -1221,9 +1614,9 @@ static void job_expect(job_t *j) {
         res.records = in->index;
         break;
     }
-  } else if (j->note == EU_NOTE_ABORT) {
+  } else if (j->note == EU_NOTE_ABORT || plan_aborts(j->plan)) {
     code = EU_CODE_ABORTED;
-    if (d->pass & EU_PASS_DOPPLER) mask_doppler_outputs(d);
+    if ((d->pass & EU_PASS_DOPPLER) && !plan_after_doppler(j->plan)) mask_doppler_outputs(d);
     prefix_only = 1;
   }
 
@@ -1234,6 +1627,13 @@ static void job_expect(job_t *j) {
              S.name, j->slot, dut_count, res.records);
       check_errors++;
       dut_count = res.records;
+    }
+    /* aborted before the range pass could write anything */
+    if (!t.hit && plan_before_range(j->plan) && dut_count != 0) {
+      printf("ERROR: %s descriptor %u aborted before its range pass reports REC_COUNT %u\n",
+             S.name, j->slot, dut_count);
+      check_errors++;
+      dut_count = 0;
     }
     printf("NOTE: descriptor %u ended early, records %u to %u are undefined and masked\n", j->slot,
            dut_count, res.records);
@@ -1253,7 +1653,10 @@ static void job_expect(job_t *j) {
     }
   }
 
-  j->code = code;
+  j->code          = code;
+  j->model_records = res.records;
+  j->err_addr      = err_addr;
+  j->err_info      = err_info;
   if (cpl_err) {
     eu_mem_write(S.exp, j->desc_addr + EU_CPL_WORD, status_before, 32);
     S.exp_irq |= EU_IRQ_CPL_ERR;
@@ -1463,6 +1866,51 @@ static int check_invariants(void) {
 }
 
 /* ---------------------------------------------------------------------------
+ * Completion status of every descriptor, read back from the DUT image
+ * --------------------------------------------------------------------------- */
+
+static const char *plan_name(unsigned plan) {
+  static const char *const name[] = {"",
+                                     "abort while idle before it",
+                                     "abort during the descriptor fetch",
+                                     "abort during the window load",
+                                     "abort during the Doppler pass",
+                                     "abort with the last Doppler-pass responses held",
+                                     "abort between the passes",
+                                     "abort during the range pass",
+                                     "abort after the completion write was issued",
+                                     "abort, then a write error in the flush",
+                                     "write error, then an abort in the flush"};
+  return plan < sizeof(name) / sizeof(name[0]) ? name[plan] : "?";
+}
+
+static int check_status_words(void) {
+  int errors = 0;
+  for (unsigned p = 0; p < S.phases; p++) {
+    for (unsigned n = 0; n < S.ring[p].count; n++) {
+      const job_t *j    = &S.job[p][n];
+      uint64_t     a    = j->desc_addr;
+      uint32_t     cpl  = eu_mem_rd32(S.dut, a + EU_CPL_WORD);
+      uint32_t     info = eu_mem_rd32(S.dut, a + EU_CPL_ERR_INFO);
+      uint64_t     err  = eu_mem_rd32(S.dut, a + EU_CPL_ERR_ADDR) | ((uint64_t)(info & 0xFF) << 32);
+      int          bad  = 0;
+      if (!(cpl & EU_CPL_DONE) || EU_CPL_CODE(cpl) != j->code) bad = 1;
+      if (j->code == EU_CODE_AXI && (err != j->err_addr || info != j->err_info)) bad = 1;
+      if (j->code != EU_CODE_AXI && (err != 0 || info != 0)) bad = 1;
+      if (j->cpl_bursts != 1) bad = 1;
+      printf("%s descriptor %u%s%s: code %u (expected %u), REC_COUNT %u, ERR_ADDR %010llx "
+             "ERR_INFO %03x (expected %010llx %03x), %u completion writes\n",
+             bad ? "ERROR:" : "status:", j->slot, j->plan ? ", " : "", plan_name(j->plan),
+             EU_CPL_CODE(cpl), j->code, eu_mem_rd32(S.dut, a + EU_CPL_REC_COUNT),
+             (unsigned long long)err, info, (unsigned long long)j->err_addr, j->err_info,
+             j->cpl_bursts);
+      errors += bad;
+    }
+  }
+  return errors;
+}
+
+/* ---------------------------------------------------------------------------
  * Check entry
  * --------------------------------------------------------------------------- */
 
@@ -1507,6 +1955,8 @@ int eu_case_check(void) {
     }
   }
   errors += check_invariants();
+  if (S.explicit_status) errors += check_status_words();
+  if (S.post) errors += S.post();
   S.checked = 1;
   return errors;
 }

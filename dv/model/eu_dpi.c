@@ -38,6 +38,7 @@ void eu_dpi_mem_write(long long addr, const svBitVecVal *data, int strb) {
     if ((strb >> b) & 1) eu_mem_wr8(eu_case_dut(), (uint64_t)addr + b, (uint8_t)(data[b / 4] >> (8 * (b % 4))));
   }
   eu_case_access((uint64_t)addr, 1);
+  eu_case_wrote((uint64_t)addr, (unsigned)strb & 0xFFFFu);
 }
 
 /* ---------------------------------------------------------------------------
@@ -51,6 +52,19 @@ int eu_dpi_err_write(long long addr, int beats) {
 void eu_dpi_burst(long long addr, int beats) { eu_case_burst((uint64_t)addr, (unsigned)beats); }
 void eu_dpi_note(int phase, int index, int what) {
   eu_case_note((unsigned)phase, (unsigned)index, (unsigned)what);
+}
+
+/* ---------------------------------------------------------------------------
+ * Stepped rings
+ * --------------------------------------------------------------------------- */
+
+int eu_dpi_plan(int phase, int index) { return (int)eu_case_plan((unsigned)phase, (unsigned)index); }
+int eu_dpi_classify(long long addr, int write) { return eu_case_classify((uint64_t)addr, write); }
+int eu_dpi_doppler_written(int phase, int index) {
+  return eu_case_doppler_written((unsigned)phase, (unsigned)index);
+}
+void eu_dpi_job_cycles(int phase, int index, int cycles) {
+  eu_case_job_cycles((unsigned)phase, (unsigned)index, (uint32_t)cycles);
 }
 
 /* ---------------------------------------------------------------------------

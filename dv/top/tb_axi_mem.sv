@@ -15,6 +15,10 @@ module tb_axi_mem
     input int unsigned wr_lat_max_i,
     input int unsigned stall_pct_i,
 
+    // Holds: no read address accepted, no write response given
+    input logic hold_ar_i,
+    input logic hold_b_i,
+
     // Read address
     input  logic [ 3:0] arid_i,
     input  logic [39:0] araddr_i,
@@ -229,7 +233,7 @@ module tb_axi_mem
         if (rd_count > MaxOutstanding) fail($sformatf("%0d reads outstanding", rd_count));
         if (rd_count > rd_peak) rd_peak <= rd_count;
       end
-      arready_o <= (rd_queue.size() < AcceptReads) && !stall();
+      arready_o <= (rd_queue.size() < AcceptReads) && !stall() && !hold_ar_i;
 
       // Read data, in order
       if (rvalid_o && rready_i) begin
@@ -319,7 +323,7 @@ module tb_axi_mem
         wr_count--;
       end
       if (b_free) begin
-        if (b_queue.size() > 0 && b_queue[0].due <= cycle && !stall()) begin
+        if (b_queue.size() > 0 && b_queue[0].due <= cycle && !stall() && !hold_b_i) begin
           bvalid_o <= 1'b1;
           bresp_o  <= b_queue[0].resp;
         end else begin

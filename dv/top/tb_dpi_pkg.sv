@@ -47,6 +47,28 @@ package tb_dpi_pkg;
   );
 
   // ===========================================================================
+  // Stepped rings
+  // ===========================================================================
+
+  import "DPI-C" function int eu_dpi_plan(
+    input int phase,
+    input int index
+  );
+  import "DPI-C" function int eu_dpi_classify(
+    input longint addr,
+    input int write
+  );
+  import "DPI-C" function int eu_dpi_doppler_written(
+    input int phase,
+    input int index
+  );
+  import "DPI-C" function void eu_dpi_job_cycles(
+    input int phase,
+    input int index,
+    input int cycles
+  );
+
+  // ===========================================================================
   // Results
   // ===========================================================================
 
@@ -58,5 +80,31 @@ package tb_dpi_pkg;
 
   localparam int NoteAbort = 1;
   localparam int NoteReset = 2;
+
+  // Abort placement, as in eu_case.h
+  localparam int PlanNone = 0;
+  localparam int PlanIdle = 1;
+  localparam int PlanFetch = 2;
+  localparam int PlanWindow = 3;
+  localparam int PlanDoppler = 4;
+  localparam int PlanDrain = 5;
+  localparam int PlanBetween = 6;
+  localparam int PlanRange = 7;
+  localparam int PlanAfterCpl = 8;
+  localparam int PlanAbortErr = 9;
+  localparam int PlanErrAbort = 10;
+
+  // Buffers of a job, as eu_acc_t
+  localparam int AccFetch = 0;
+  localparam int AccWin = 1;
+  localparam int AccCube = 2;
+  localparam int AccDc = 3;
+  localparam int AccPmWr = 4;
+  localparam int AccPmRd = 5;
+  localparam int AccGather = 6;
+  localparam int AccSnap = 7;
+  localparam int AccRec = 8;
+  localparam int AccCpl = 9;
+  localparam int AccTags = 10;
 
 endpackage

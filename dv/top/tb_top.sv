@@ -73,6 +73,8 @@ module tb_top
   int unsigned         wr_lat_min;
   int unsigned         wr_lat_max;
   int unsigned         stall_pct;
+  logic                hold_ar;
+  logic                hold_b;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -140,6 +142,8 @@ module tb_top
       .wr_lat_min_i(wr_lat_min),
       .wr_lat_max_i(wr_lat_max),
       .stall_pct_i (stall_pct),
+      .hold_ar_i   (hold_ar),
+      .hold_b_i    (hold_b),
       .arid_i      (arid),
       .araddr_i    (araddr),
       .arlen_i     (arlen),
@@ -236,6 +240,76 @@ module tb_top
   end
 
   // ===========================================================================
+  // Bus monitor for stepped rings
+  // ===========================================================================
+
+  // Every handshake is attributed to a job and one of its buffers. Read and
+  // write bursts are tracked until their last beat and their response, so the
+  // completion write can be checked against everything else of the job.
+  localparam int MaxJobs = 64;
+
+  bit          monitor_on;
+  int unsigned ar_seen    [MaxJobs] [AccTags];
+  int unsigned r_done     [MaxJobs] [AccTags];
+  int unsigned aw_seen    [MaxJobs] [AccTags];
+  int unsigned b_done     [MaxJobs] [AccTags];
+  int unsigned b_err      [MaxJobs];
+  int          ar_pending [      $];
+  int          aw_pending [      $];
+
+  initial begin
+    foreach (ar_seen[i, j]) begin
+      ar_seen[i][j] = 0;
+      r_done[i][j]  = 0;
+      aw_seen[i][j] = 0;
+      b_done[i][j]  = 0;
+    end
+    foreach (b_err[i]) b_err[i] = 0;
+  end
+
+  function automatic bit counted(int where);
+    return where >= 0 && where / 16 < MaxJobs;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_pending.delete();
+      aw_pending.delete();
+    end else if (monitor_on) begin
+      if (arvalid && arready) begin
+        automatic int where = eu_dpi_classify(longint'(araddr), 0);
+        ar_pending.push_back(where);
+        if (counted(where)) ar_seen[where/16][where%16]++;
+      end
+      if (rvalid && rready && rlast && ar_pending.size() != 0) begin
+        automatic int where = ar_pending.pop_front();
+        if (counted(where)) r_done[where/16][where%16]++;
+      end
+      if (awvalid && awready) begin
+        automatic int where = eu_dpi_classify(longint'(awaddr), 1);
+        if (counted(
+                where
+            ) && where % 16 == AccCpl && (ar_pending.size() != 0 || aw_pending.size() != 0))
+          fail($sformatf(
+               "completion of descriptor %0d issued with %0d reads and %0d writes outstanding",
+               where / 16,
+               ar_pending.size(),
+               aw_pending.size()
+               ));
+        aw_pending.push_back(where);
+        if (counted(where)) aw_seen[where/16][where%16]++;
+      end
+      if (bvalid && bready && aw_pending.size() != 0) begin
+        automatic int where = aw_pending.pop_front();
+        if (counted(where)) begin
+          b_done[where/16][where%16]++;
+          if (bresp[1]) b_err[where/16]++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // APB4 driver
   // ===========================================================================
 
@@ -321,11 +395,9 @@ module tb_top
   // Ring handling
   // ===========================================================================
 
-  task automatic start_ring(input int phase);
-    longint        base = eu_dpi_ring_base(phase);
-    int            size = eu_dpi_ring_size(phase);
-    int            count = eu_dpi_ring_count(phase);
-    logic   [31:0] value;
+  task automatic setup_ring(input int phase);
+    longint base = eu_dpi_ring_base(phase);
+    int     size = eu_dpi_ring_size(phase);
     apb_write(RegRingSize, 32'(size));
     apb_write(RegRingBaseLo, base[31:0]);
     apb_write(RegRingBaseHi, {24'd0, base[39:32]});
@@ -334,6 +406,14 @@ module tb_top
     apb_expect(RegConsIdx, 32'd0, "consumer index after RING_SIZE");
     apb_write(RegIrqEnable, IrqAll);
     apb_write(RegCtrl, CtrlEnable);
+  endtask
+
+  task automatic start_ring(input int phase);
+    longint        base = eu_dpi_ring_base(phase);
+    int            size = eu_dpi_ring_size(phase);
+    int            count = eu_dpi_ring_count(phase);
+    logic   [31:0] value;
+    setup_ring(phase);
 
     // The first descriptor alone, then the rest while it runs
     apb_write(RegProdIdx, 32'(1 % size));
@@ -345,17 +425,195 @@ module tb_top
     $display("phase %0d: ring at %010h, %0d descriptors, STATUS %08h", phase, base, count, value);
   endtask
 
+  // PERF_JOB is kept for a descriptor when the poll sees the consumer index
+  // advance by exactly one, because it holds the most recent descriptor only.
   task automatic wait_ring(input int phase);
     int          size = eu_dpi_ring_size(phase);
     int          count = eu_dpi_ring_count(phase);
     logic [31:0] cons;
+    logic [31:0] last = 32'd0;
     logic [31:0] status;
+    logic [31:0] job_cycles;
     do begin
       repeat (256) @(posedge clk);
       apb_read(RegConsIdx, cons);
+      if (cons == (last + 1) % 32'(size)) begin
+        apb_read(RegPerfJob, job_cycles);
+        eu_dpi_job_cycles(phase, int'(last), int'(job_cycles));
+      end
+      last = cons;
       apb_read(RegStatus, status);
     end while (cons != 32'(count % size) || (status & (StatusBusy | StatusPending)) != 0);
     $display("phase %0d: ring done at cycle %0d", phase, cycle);
+  endtask
+
+  // ===========================================================================
+  // Stepped rings with aborts placed by bus events
+  // ===========================================================================
+
+  function automatic bit completion_issued(int n);
+    return aw_seen[n][AccCpl] != 0;
+  endfunction
+
+  task automatic abort_now(input int n, input string where, input bit expect_flush);
+    logic [31:0] status;
+    apb_write(RegCtrl, CtrlEnable | CtrlAbort);
+    apb_read(RegStatus, status);
+    $display(
+        "abort of descriptor %0d %s at cycle %0d, STATUS %08h, %0d reads and %0d writes outstanding",
+        n, where, cycle, status, ar_pending.size(), aw_pending.size());
+    if (!status[0]) fail($sformatf("descriptor %0d: STATUS not BUSY after the abort", n));
+    if (status[2] !== expect_flush)
+      fail($sformatf("descriptor %0d: STATUS.FLUSHING %b after the abort %s", n, status[2], where));
+  endtask
+
+  task automatic missed(input int n, input string where);
+    fail($sformatf("descriptor %0d completed before the abort %s could be placed", n, where));
+  endtask
+
+  // Completion writes are held for a while after an abort, so a completion
+  // issued ahead of an outstanding response is seen by the monitor.
+  task automatic hold_responses(input int cycles);
+    hold_b = 1'b1;
+    repeat (cycles) @(posedge clk);
+    hold_b = 1'b0;
+  endtask
+
+  task automatic place_abort(input int phase, input int n, input int plan);
+    int unsigned errors_before;
+    case (plan)
+      PlanFetch: begin
+        while (ar_seen[n][AccFetch] == 0) @(posedge clk);
+        abort_now(n, "during the descriptor fetch", 1'b1);
+        if (r_done[n][AccFetch] != 0) fail("descriptor data arrived before the abort");
+        hold_responses(100);
+      end
+      PlanWindow: begin
+        while (ar_seen[n][AccWin] == 0 && !completion_issued(n)) @(posedge clk);
+        if (completion_issued(n)) missed(n, "during the window load");
+        abort_now(n, "during the window load", 1'b1);
+        if (r_done[n][AccWin] != 0) fail("window data arrived before the abort");
+        hold_responses(100);
+      end
+      PlanDoppler: begin
+        while (aw_seen[n][AccDc] < 40 && !completion_issued(n)) @(posedge clk);
+        if (completion_issued(n)) missed(n, "during the Doppler pass");
+        abort_now(n, "during the Doppler pass", 1'b1);
+        hold_responses(300);
+      end
+      PlanDrain: begin
+        while (!eu_dpi_doppler_written(phase, n) && !completion_issued(n)) @(posedge clk);
+        hold_b = 1'b1;
+        repeat (2) @(posedge clk);
+        if (aw_pending.size() == 0 || ar_seen[n][AccPmRd] != 0)
+          fail("no Doppler-pass response left to hold");
+        abort_now(n, "with the last Doppler-pass responses held", 1'b1);
+        repeat (300) @(posedge clk);
+        hold_b = 1'b0;
+      end
+      PlanBetween: begin
+        while (!eu_dpi_doppler_written(phase, n) && !completion_issued(n)) @(posedge clk);
+        hold_ar = 1'b1;
+        while (aw_pending.size() != 0) @(posedge clk);
+        repeat (20) @(posedge clk);
+        if (ar_seen[n][AccPmRd] != 0) fail("range pass read before the abort between the passes");
+        abort_now(n, "between the passes", 1'b1);
+        repeat (50) @(posedge clk);
+        hold_ar = 1'b0;
+      end
+      PlanRange: begin
+        while (aw_seen[n][AccRec] < 2 && !completion_issued(n)) @(posedge clk);
+        if (completion_issued(n)) missed(n, "during the range pass");
+        abort_now(n, "during the range pass", 1'b1);
+        hold_responses(300);
+      end
+      PlanAfterCpl: begin
+        while (!completion_issued(n)) @(posedge clk);
+        hold_b = 1'b1;
+        abort_now(n, "after the completion write was issued", 1'b0);
+        if (b_done[n][AccCpl] != 0) fail("completion response arrived before the abort");
+        repeat (50) @(posedge clk);
+        hold_b = 1'b0;
+      end
+      PlanAbortErr: begin
+        errors_before = int'(u_mem.wr_errors);
+        while (int'(u_mem.wr_errors) == errors_before && !completion_issued(n)) @(posedge clk);
+        if (completion_issued(n)) missed(n, "ahead of the error response");
+        abort_now(n, "ahead of the error response", 1'b1);
+        if (b_err[n] != 0) fail("error response arrived before the abort");
+      end
+      PlanErrAbort: begin
+        while (b_err[n] == 0 && !completion_issued(n)) @(posedge clk);
+        if (completion_issued(n)) missed(n, "after the error response");
+        if (aw_pending.size() == 0 && ar_pending.size() == 0)
+          fail("nothing outstanding in the flush after the error response");
+        abort_now(n, "in the flush after the error response", 1'b1);
+        if (completion_issued(n)) fail("completion issued before the abort");
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Accesses that a descriptor made to its buffers after the abort allows
+  task automatic check_after_abort(input int n, input int plan);
+    int unsigned reads = ar_seen[n][AccWin] + ar_seen[n][AccCube] + ar_seen[n][AccPmRd] +
+        ar_seen[n][AccGather];
+    int unsigned doppler_writes = aw_seen[n][AccDc] + aw_seen[n][AccPmWr];
+    int unsigned record_writes = aw_seen[n][AccRec] + aw_seen[n][AccSnap];
+    if (plan == PlanFetch && reads + doppler_writes + record_writes != 0)
+      fail($sformatf(
+           "descriptor %0d aborted in its fetch made %0d reads and %0d writes",
+           n,
+           reads,
+           doppler_writes + record_writes
+           ));
+    if (plan == PlanWindow && doppler_writes + record_writes != 0)
+      fail($sformatf(
+           "descriptor %0d aborted in its window load made %0d writes",
+           n,
+           doppler_writes + record_writes
+           ));
+    if ((plan == PlanDoppler || plan == PlanDrain) && (ar_seen[n][AccPmRd] + record_writes != 0))
+      fail($sformatf("descriptor %0d aborted in its Doppler pass started its range pass", n));
+    if (plan == PlanBetween && (ar_seen[n][AccPmRd] > 1 || record_writes != 0))
+      fail($sformatf(
+           "descriptor %0d aborted between the passes made %0d row reads and %0d writes",
+           n,
+           ar_seen[n][AccPmRd],
+           record_writes
+           ));
+    if ((plan == PlanAbortErr || plan == PlanErrAbort) && b_err[n] != 1)
+      fail($sformatf("descriptor %0d received %0d error responses, expected 1", n, b_err[n]));
+  endtask
+
+  task automatic run_steps(input int phase);
+    int          size = eu_dpi_ring_size(phase);
+    int          count = eu_dpi_ring_count(phase);
+    logic [31:0] cons;
+    logic [31:0] status;
+    logic [31:0] job_cycles;
+    monitor_on = 1'b1;
+    setup_ring(phase);
+    for (int n = 0; n < count; n++) begin
+      automatic int plan = eu_dpi_plan(phase, n);
+      if (plan == PlanIdle) begin
+        apb_write(RegCtrl, CtrlEnable | CtrlAbort);
+        apb_expect(RegStatus, 32'd0, "STATUS after an abort while idle");
+        $display("abort while idle before descriptor %0d at cycle %0d", n, cycle);
+      end
+      apb_write(RegProdIdx, 32'((n + 1) % size));
+      place_abort(phase, n, plan);
+      do begin
+        repeat (64) @(posedge clk);
+        apb_read(RegConsIdx, cons);
+        apb_read(RegStatus, status);
+      end while (cons != 32'((n + 1) % size) || status[0]);
+      apb_read(RegPerfJob, job_cycles);
+      eu_dpi_job_cycles(phase, n, int'(job_cycles));
+      check_after_abort(n, plan);
+      if (hold_ar || hold_b) fail("bus holds left on");
+    end
+    $display("phase %0d: stepped ring done at cycle %0d", phase, cycle);
   endtask
 
   // ===========================================================================
@@ -438,9 +696,12 @@ module tb_top
     logic  [31:0] status;
     int           check_errors;
 
-    psel    = 1'b0;
-    penable = 1'b0;
-    rst_n   = 1'b0;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    rst_n      = 1'b0;
+    hold_ar    = 1'b0;
+    hold_b     = 1'b0;
+    monitor_on = 1'b0;
     if (!$value$plusargs("TEST=%s", test)) $fatal(1, "no +TEST=<case>");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (eu_dpi_build(test, seed) != 0) $fatal(1, "unknown case %s", test);
@@ -459,6 +720,10 @@ module tb_top
     if (eu_dpi_knob("apb_checks") != 0) register_checks();
 
     for (int phase = 0; phase < phases; phase++) begin
+      if (eu_dpi_knob("step") != 0) begin
+        run_steps(phase);
+        continue;
+      end
       start_ring(phase);
 
       // Reset in mid-job: the ring is run again from the start afterwards
@@ -529,6 +794,16 @@ module tb_top
           samples, span, stall, job, rate);
       $display("PERF: Doppler CFAR stall %0d cycles per tile row over %0d tile rows",
                stall / 32'(eu_dpi_knob("perf_rows")), eu_dpi_knob("perf_rows"));
+      // One Doppler-only job of 256 bins x 256 chirps x 192 channels per
+      // instance, at the FFT input rate just measured
+      if (rate > 0.0) begin
+        automatic real full = 256.0 * 256.0 * 192.0 / 2.0;
+        $display(
+            "FRAME: 1024 x 256 x 192 frame as four Doppler-only 256-bin jobs: %.2f M cycles per instance at the full rate, %.2f M at the measured rate %.3f, %.2f ms at 425 MHz",
+            full / 1.0e6, full / rate / 1.0e6, rate, full / rate / 425.0e3);
+      end else begin
+        fail("no FFT input rate for the frame-time estimate");
+      end
       if (samples !== 32'(eu_dpi_knob("perf_samples")))
         fail($sformatf("PERF_SAMPLES %0d, expected %0d", samples, eu_dpi_knob("perf_samples")));
       if (eu_dpi_knob("perf") == 1 && rate < 0.9)

@@ -19,7 +19,8 @@ TOP_TB_DEPS      := $(TOP_TB_SRC) dv/top/eu_regs.svh $(MODEL_SRC) dv/model/eu_dp
 TOP_TESTS    := ca_small go_so fft_d32 fft_d512 partial_packed unaligned_start \
                 pass_select config_fail apb_regs reset_mid err_ring err_records \
                 abort_mid overflow snapshots edge_mirror edge_oneside ordered_modes \
-                slices scale_inv perf_aligned perf_unaligned perf_d512
+                slices scale_inv perf_aligned perf_unaligned perf_d512 edge_cut_self \
+                abort_err false_alarm abort_phases
 
 .PHONY: model_selftest top-build $(addprefix top_,$(TOP_TESTS))
 
