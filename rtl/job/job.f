@@ -1,0 +1,2 @@
+rtl/job/eu_job_regs.sv
+rtl/job/eu_job.sv
