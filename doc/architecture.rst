@@ -251,7 +251,8 @@ FFT delay line     stage 7, 128 x 64         8
 Window table       256 x 32                  8
 Doppler-cube buf   128 x 128                 16
 Write-data FIFO    64 x 145, 3 macros        12
-Total                                        652
+CFAR delay line    64 x 110, 2 macros        8
+Total                                        660
 =================  ========================  ======
 
 The write-data FIFO keeps the strobes and the last flag with each beat, so

@@ -582,10 +582,9 @@ SUM    sum of the K smallest of the 2P/n group sums     sum of the KE smallest o
 These are the cell-averaging, greatest-of, smallest-of, ordered-statistic
 and censored mean-level detectors of the CFAR thesis (chapter on CFAR
 processors), and the ordered-sum detector of the Sum-CFAR paper (section on
-the proposed detector). For SUM each side is divided into P/n groups of n
-adjacent cells, counted from the outer end of the side (cells i-W to
-i-W+n-1 form the first leading group, cells i+G+1 to i+G+n the first
-lagging group). Equal values are legal everywhere. With K = p the result
+the proposed detector). For SUM each side is divided into P/n groups of n adjacent cells, which
+tile the side from end to end (cells i-W to i-W+n-1 form one leading group,
+cells i+G+1 to i+G+n one lagging group). Equal values are legal everywhere. With K = p the result
 equals the CA sum.
 
 10.3 Threshold and decision

@@ -1,0 +1,3 @@
+rtl/cfe/eu_cfe_list.sv
+rtl/cfe/eu_cfe_rank.sv
+rtl/cfe/eu_cfe.sv

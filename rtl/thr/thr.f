@@ -1,0 +1,1 @@
+rtl/thr/eu_thr.sv
