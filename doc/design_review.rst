@@ -36,7 +36,7 @@ the fix.
        transformed, swept or written out. Their corner-turn slots count as
        free at once, and the write-out uses byte strobes inside the computed
        range.
-     - TOP_PARTIAL
+     - top_partial_packed, tb_ct (partial rows), tb_nci
    * - 2
      - With an unaligned range start each 64-byte run became two bursts, so 32
        outstanding bursts carried only 1 KB and the FFT input fell to 64 to
@@ -44,7 +44,7 @@ the fix.
      - High
      - Each run is one INCR burst from the aligned-down address (five beats
        when unaligned), split only at 4 KB. eu_rd drops the unused lanes.
-     - TOP_THROUGHPUT
+     - top_perf_aligned, top_perf_unaligned
    * - 3
      - A 2-parallel FFT emits one final butterfly per cycle, that is bins
        (k, k + D/2). Two consecutive bins per cycle, as first planned, would
@@ -52,7 +52,7 @@ the fix.
      - High
      - The FFT output is defined as the pairs (k, k + D/2). eu_nci banks for
        that pair and the Doppler-cube writer assembles two half-lines.
-     - FFT_UNIT, TOP_D32, TOP_D512
+     - tb_fft, top_fft_d32, top_fft_d512
    * - 4
      - Four accumulator banks meet the line-pair and write-out rules but
        put accumulation reads and write-backs on the same banks every cycle,
@@ -62,7 +62,8 @@ the fix.
        priority, sweep 1 and 1, write-out up to 4 reads in another region)
        and the banking keeps accumulation free of conflicts. An assertion
        checks that accumulation never waits.
-     - TOP_THROUGHPUT, assertion in eu_nci
+     - top_perf_aligned, tb_nci, and the eu_nci assertions that accumulation
+       never shares a bank
    * - 5
      - A reset of the block alone, with read bursts outstanding and a write
        burst half sent, left stale R beats and B responses in the memory
@@ -71,7 +72,7 @@ the fix.
      - rst_ni is asserted together with the reset of the AXI subordinate, as
        AXI requires, and the testbench memory drops in-flight transfers on
        reset.
-     - TOP_RESET_MID
+     - top_reset_mid (fails, see the known issues of the README)
    * - 6
      - Record 3's write returns SLVERR while records 4 and 5 return OKAY, or a
        snapshot gather fails after its record was written. The count
@@ -79,7 +80,7 @@ the fix.
      - High
      - The snapshot is written before its record. REC_COUNT is the in-order
        prefix of fully acknowledged records and freezes at the first error.
-     - TOP_ERR_RECORD
+     - top_err_records
    * - 7
      - An error on a descriptor fetch or a completion write stopped the ring,
        so later descriptors never ran and the failed one had no completion.
@@ -87,7 +88,7 @@ the fix.
      - A fetch error writes an AXI completion to the descriptor and the ring
        continues. A completion-write error is recorded with a sticky flag and
        the ring continues.
-     - TOP_ERR_RING
+     - top_err_ring
    * - 8
      - Four full jobs on overlapping slices compute about 294 bins each, 19.5
        ms at 90% of the FFT rate against about 16 ms.
@@ -95,14 +96,14 @@ the fix.
      - A descriptor can select one pass. A frame runs as four Doppler-only
        jobs on disjoint slices and four range-only jobs on overlapping
        slices, and partial tile rows cost only their valid lines.
-     - TOP_THROUGHPUT (rate), TOP_SLICES
+     - top_perf_aligned (rate and frame-time estimate), top_slices
    * - 9
      - Snapshot gathers were missing from the time budget: 192 single-element
        reads take about 1,200 cycles per detection.
      - Medium
      - No change in hardware, since the read depth is fixed at 32. The budget
        states about 2.8 µs per detection.
-     - TOP_SNAPSHOT
+     - top_snapshots
    * - 10
      - At D = 512 the power-map write-out is 512 bursts per tile row, and 16
        outstanding writes at 200 cycles of response latency stall the FFT for
@@ -110,35 +111,37 @@ the fix.
      - Medium
      - eu_wr keeps 32 bursts outstanding, and each Doppler bin is written out
        as soon as its last decision is in.
-     - TOP_D512 (PERF_STALL per tile row)
+     - top_perf_d512 (PERF_STALL per tile row)
    * - 11
      - D = 32 with P = 32 and G = 2 streamed bins outside the line, and a
        16-bin job with P = 16 and G = 2 read past the line-buffer row.
      - Medium
      - Validation rejects 2W + 1 > D and R < 2W + 1 with a CONFIG completion
        and no data access.
-     - TOP_CONFIG
+     - top_config_fail
    * - 12
      - An unsigned 5-bit exponent caps the scale at 65,535, but OS with k = 1
        at N = 128 needs about 1.3·10^6.
      - Medium
      - The exponent is biased by 26 and the compare stays exact.
-     - CFE_UNIT, TOP_MODES
+     - tb_cfe, top_ordered_modes
    * - 13
      - Abort while idle or while the completion write is outstanding had no
        outcome, and eu_wr could not name a failing write address.
      - Low
      - Abort is ignored when idle and once the completion write is issued.
        eu_wr keeps the address of each outstanding burst.
-     - TOP_ABORT
+     - top_abort_mid, top_abort_phases, tb_wr
    * - 14
      - Round half up in every FFT stage adds a bias that leaves little margin
        on the 80-dB bound, and a total error power over all bins cannot meet
        it with 16-bit outputs.
      - Low
      - Round half to even. Error power is the mean squared error per output
-       bin against the output power of a full-scale tone's bin.
-     - MODEL_FFT_ACCURACY
+       bin against the output power of a full-scale tone's bin. A probe of
+       the model with round half up still gave 90.9 dB at 512 points, so the
+       bias alone would not have broken the bound with this datapath.
+     - stats_fft
    * - 15
      - Mirrored range edge: with P = 4 and G = 1 the earlier reference cells
        of a target at range index 2 were mapped onto cells 0 to 3, which hold
@@ -149,7 +152,7 @@ the fix.
        cell at R - 1 + d by cell R - 2 - P - 2G + d, so the missing side is
        taken from the opposite side and the CUT never enters its own
        estimate.
-     - TOP_EDGE_MIRROR
+     - top_edge_cut_self, top_edge_mirror
    * - 16
      - An error response received during the flush of an abort, or an abort
        during an error flush, had two possible outcomes, and the failing
@@ -158,4 +161,4 @@ the fix.
      - Any data error received before the completion write gives code AXI
        with the first failing address, whether the abort came before or
        after it.
-     - TOP_ABORT_ERR
+     - top_abort_err

@@ -708,8 +708,11 @@ once. Writes of the job that were not yet issued are dropped.
 13. Performance counters
 ========================
 
-The counters below are updated by every job that runs a Doppler pass and
-hold their value until the next one. They are read over APB.
+The counters below are read over APB. PERF_SAMPLES, PERF_SPAN and PERF_STALL
+are cleared when a Doppler pass starts, count during it and hold their value
+until the next Doppler pass starts. PERF_JOB is cleared when a descriptor
+fetch starts, counts during the descriptor and holds its value until the
+next fetch starts.
 
 ============  ================================================================
 Register      Value

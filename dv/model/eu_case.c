@@ -53,6 +53,7 @@ typedef struct {
   eu_desc_t desc;
   unsigned  note;
   unsigned  plan;
+  int       placed;
   unsigned  code;
   uint32_t  cpl_bursts;
   uint32_t  model_records;
@@ -80,6 +81,7 @@ typedef struct {
   unsigned job;
   unsigned k;
   unsigned r;
+  int      strict;
 } cell_t;
 
 typedef struct {
@@ -108,6 +110,7 @@ typedef struct {
   unsigned   inv_shift;
   uint64_t   work;
   int        step;
+  int        perf_seen;
   int        explicit_status;
   int        (*post)(void);
   cell_t     need[MAX_NEED];
@@ -752,6 +755,10 @@ static void case_overflow(void) {
 static int post_snapshots(void) {
   const job_t *with = &S.job[0][S.twin[0]], *without = &S.job[0][S.twin[1]];
   uint32_t     records = eu_mem_rd32(S.dut, with->desc_addr + EU_CPL_REC_COUNT);
+  if (!S.perf_seen) {
+    printf("NOTE: no bus run, the cost of a gather is not measured\n");
+    return 0;
+  }
   if (!with->perf_valid || !without->perf_valid || records == 0) {
     printf("ERROR: no PERF_JOB reading for the snapshot twins (%d, %d) or no records (%u)\n",
            with->perf_valid, without->perf_valid, records);
@@ -771,7 +778,7 @@ static int post_snapshots(void) {
 static void case_snapshots(void) {
   eu_scene_t     s;
   const unsigned chans[3] = {5, 8, 1};
-  new_ring(0, 4);
+  new_ring(0, 8);
   for (unsigned n = 0; n < 3; n++) {
     eu_desc_t d = job_default(5, chans[n], 150 + 40 * n, 32);
     d.snap_en   = 1;
@@ -803,6 +810,10 @@ static void case_snapshots(void) {
   plain.rec_base  = alloc(16ull * (l.records + 1));
   S.twin[1]       = add_job(0, &plain);
   S.post          = post_snapshots;
+
+  /* one descriptor at a time, so PERF_JOB is read with nothing else running */
+  S.step = 1;
+  set_knob("step", 1);
   set_knob("rd_lat_min", 120);
   set_knob("rd_lat_max", 200);
 }
@@ -1060,6 +1071,7 @@ static int post_targets(void) {
     const job_t *j     = &S.job[0][S.need[n].job];
     uint32_t     count = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_REC_COUNT);
     unsigned     total = 0, dut_found = 0, model_found = 0, reflected = 0;
+    int          strict = S.need[n].strict;
     for (; n < S.needs && &S.job[0][S.need[n].job] == j; n++, total++) {
       reflected += reflected_decision(&j->desc, S.need[n].k, S.need[n].r - j->desc.range_start);
       int in_dut   = has_record(S.dut, &j->desc, count, S.need[n].k, S.need[n].r);
@@ -1077,8 +1089,10 @@ static int post_targets(void) {
            j->slot, j->desc.rcfar.p, j->desc.rcfar.g, j->desc.range_count, dut_found, total,
            model_found, count, reflected);
 
-    /* the stimulus must tell the two mirrors apart */
-    if (reflected != 0) {
+    /* The stimulus must tell the two mirrors apart where it is meant to. A
+     * CA scale below 1 lets a lone target survive its own estimate, so point
+     * targets at P = 16 cannot. */
+    if (strict && reflected != 0) {
       printf("ERROR: descriptor %u: %u targets survive the mirror about the edge cell\n", j->slot,
              reflected);
       errors++;
@@ -1089,9 +1103,10 @@ static int post_targets(void) {
 
 /* Quiet exponential map with strong targets next to both range edges. Each
  * Doppler row holds one target per edge, at index 2 + (k mod span) from the
- * start and as far from the end, so a CUT that entered its own estimate
- * through the mirror would raise its threshold above its own power. */
-static void edge_self_job(unsigned p, unsigned g, unsigned rs, unsigned rc, unsigned span) {
+ * start and as far from the end. With a guard gain the target also fills its
+ * own guard cells, which the mirror must keep out of the estimate as well. */
+static void edge_self_job(unsigned p, unsigned g, unsigned rs, unsigned rc, unsigned span,
+                          double guard_gain, int strict) {
   eu_scene_t  s;
   const double mean = 40000.0;
   eu_desc_t   d    = job_default(5, 1, rs, rc);
@@ -1108,18 +1123,20 @@ static void edge_self_job(unsigned p, unsigned g, unsigned rs, unsigned rc, unsi
   for (unsigned k = 0; k < dsize(&d); k++) {
     unsigned index[2] = {2 + k % span, rc - 3 - k % span};
     for (unsigned e = 0; e < 2; e++) {
-      unsigned r = rs + index[e];
-      eu_mem_wr32(S.init, d.pm_base + (uint64_t)k * d.pm_row_stride + 4ull * r,
-                  (uint32_t)(1000.0 * mean));
-      S.need[S.needs++] = (cell_t){job, k, r};
+      unsigned r   = rs + index[e];
+      uint64_t row = d.pm_base + (uint64_t)k * d.pm_row_stride;
+      for (unsigned x = r - (guard_gain > 0 ? g : 0); x <= r + (guard_gain > 0 ? g : 0); x++)
+        eu_mem_wr32(S.init, row + 4ull * x, (uint32_t)((x == r ? 1000.0 : guard_gain) * mean));
+      S.need[S.needs++] = (cell_t){job, k, r, strict};
     }
   }
 }
 
 static void case_edge_cut_self(void) {
   new_ring(0, 4);
-  edge_self_job(4, 1, 100, 40, 1);
-  edge_self_job(16, 2, 300, 80, 8);
+  edge_self_job(4, 1, 100, 40, 1, 0.0, 1);
+  edge_self_job(16, 2, 300, 80, 8, 0.0, 0);
+  edge_self_job(16, 2, 500, 80, 8, 1200.0, 1);
   S.post = post_targets;
 }
 
@@ -1386,14 +1403,14 @@ void eu_case_burst(uint64_t addr, unsigned beats) {
 }
 
 void eu_case_note(unsigned phase, unsigned index, unsigned what) {
-  if (phase < S.phases && index < S.ring[phase].count) S.job[phase][index].note = what;
+  if (phase >= S.phases || index >= S.ring[phase].count) return;
+  if (what == EU_NOTE_PLACED) S.job[phase][index].placed = 1;
+  else S.job[phase][index].note = what;
 }
 
 unsigned eu_case_plan(unsigned phase, unsigned index) {
   return phase < S.phases && index < S.ring[phase].count ? S.job[phase][index].plan : 0;
 }
-
-int eu_case_stepped(void) { return S.step; }
 
 static int in_span(uint64_t addr, uint64_t lo, uint64_t hi) {
   return addr >= (lo & ~15ull) && addr < hi;
@@ -1457,6 +1474,7 @@ void eu_case_job_cycles(unsigned phase, unsigned index, uint32_t cycles) {
   if (phase >= S.phases || index >= S.ring[phase].count) return;
   S.job[phase][index].perf_job   = cycles;
   S.job[phase][index].perf_valid = 1;
+  S.perf_seen                    = 1;
 }
 
 /* ===========================================================================
@@ -1544,6 +1562,7 @@ static void job_expect(job_t *j) {
   int          cpl_err  = 0;
   uint8_t      status_before[32];
   const eu_desc_t *d = &j->desc;
+  unsigned         plan = j->placed ? j->plan : EU_PLAN_NONE;
 
   eu_mem_read(S.exp, j->desc_addr + EU_CPL_WORD, status_before, 32);
 
@@ -1574,6 +1593,18 @@ static void job_expect(job_t *j) {
       S.exp_irq |= EU_IRQ_FETCH_ERR | EU_IRQ_JOB_ERR;
       return;
     }
+  }
+
+  /* aborted in the fetch: no data access, counts and RULE 0 */
+  if (plan == EU_PLAN_FETCH) {
+    memset(&res, 0, sizeof(res));
+    j->code          = EU_CODE_ABORTED;
+    j->model_records = 0;
+    eu_model_cpl(S.exp, j->desc_addr, EU_CODE_ABORTED, &res, 0, 0);
+    eu_mem_set(S.mask, j->desc_addr + EU_CPL_WORD, 0, 32);
+    if (d->irq_en) S.exp_irq |= EU_IRQ_DONE;
+    S.exp_irq |= EU_IRQ_JOB_ERR;
+    return;
   }
 
   eu_mem_t *before = NULL;
@@ -1614,9 +1645,9 @@ static void job_expect(job_t *j) {
         res.records = in->index;
         break;
     }
-  } else if (j->note == EU_NOTE_ABORT || plan_aborts(j->plan)) {
+  } else if (j->note == EU_NOTE_ABORT || plan_aborts(plan)) {
     code = EU_CODE_ABORTED;
-    if ((d->pass & EU_PASS_DOPPLER) && !plan_after_doppler(j->plan)) mask_doppler_outputs(d);
+    if ((d->pass & EU_PASS_DOPPLER) && !plan_after_doppler(plan)) mask_doppler_outputs(d);
     prefix_only = 1;
   }
 
@@ -1629,7 +1660,7 @@ static void job_expect(job_t *j) {
       dut_count = res.records;
     }
     /* aborted before the range pass could write anything */
-    if (!t.hit && plan_before_range(j->plan) && dut_count != 0) {
+    if (!t.hit && plan_before_range(plan) && dut_count != 0) {
       printf("ERROR: %s descriptor %u aborted before its range pass reports REC_COUNT %u\n",
              S.name, j->slot, dut_count);
       check_errors++;
@@ -1900,7 +1931,8 @@ static int check_status_words(void) {
       if (j->cpl_bursts != 1) bad = 1;
       printf("%s descriptor %u%s%s: code %u (expected %u), REC_COUNT %u, ERR_ADDR %010llx "
              "ERR_INFO %03x (expected %010llx %03x), %u completion writes\n",
-             bad ? "ERROR:" : "status:", j->slot, j->plan ? ", " : "", plan_name(j->plan),
+             bad ? "ERROR:" : "status:", j->slot, j->placed ? ", " : "",
+             plan_name(j->placed ? j->plan : EU_PLAN_NONE),
              EU_CPL_CODE(cpl), j->code, eu_mem_rd32(S.dut, a + EU_CPL_REC_COUNT),
              (unsigned long long)err, info, (unsigned long long)j->err_addr, j->err_info,
              j->cpl_bursts);

@@ -12,6 +12,7 @@
 #define EU_NOTE_NONE  0
 #define EU_NOTE_ABORT 1
 #define EU_NOTE_RESET 2
+#define EU_NOTE_PLACED 3
 
 /* Where the testbench places an abort, per descriptor of a stepped ring */
 #define EU_PLAN_NONE      0
@@ -43,7 +44,6 @@ void        eu_case_access(uint64_t addr, int write);
 void        eu_case_burst(uint64_t addr, unsigned beats);
 void        eu_case_note(unsigned phase, unsigned index, unsigned what);
 unsigned    eu_case_plan(unsigned phase, unsigned index);
-int         eu_case_stepped(void);
 int         eu_case_classify(uint64_t addr, int write);
 void        eu_case_wrote(uint64_t addr, unsigned strb);
 int         eu_case_doppler_written(unsigned phase, unsigned index);

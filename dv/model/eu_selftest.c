@@ -346,7 +346,7 @@ static void test_cases(void) {
   for (unsigned i = 0; eu_case_name(i); i++) {
     const char *name = eu_case_name(i);
     int faulty = strncmp(name, "err_", 4) == 0 || strcmp(name, "reset_mid") == 0 ||
-                 strcmp(name, "abort_mid") == 0;
+                 strcmp(name, "abort_mid") == 0 || strcmp(name, "abort_err") == 0;
     if (strncmp(name, "perf_", 5) == 0) continue;
     CHECK(eu_case_build(name, 1) == 0, "case %s does not build", name);
     printf("--- case %s: %u descriptors, budget %lld cycles\n", name, eu_case_ring_count(0),

@@ -80,6 +80,7 @@ package tb_dpi_pkg;
 
   localparam int NoteAbort = 1;
   localparam int NoteReset = 2;
+  localparam int NotePlaced = 3;
 
   // Abort placement, as in eu_case.h
   localparam int PlanNone = 0;

@@ -213,6 +213,10 @@ module tb_top
     cycle <= cycle + 1;
     if (cycle > budget) begin
       $display("ERROR: watchdog, test did not finish in %0d cycles", budget);
+      $display(
+          "bus at the watchdog: %0d reads and %0d writes outstanding, %0d read and %0d write bursts, %0d error responses given",
+          u_mem.rd_outstanding, u_mem.wr_outstanding, u_mem.rd_bursts, u_mem.wr_bursts,
+          u_mem.wr_errors + u_mem.rd_errors);
       $display("TEST FAILED");
       $fatal(1, "watchdog");
     end
@@ -247,15 +251,15 @@ module tb_top
   // write bursts are tracked until their last beat and their response, so the
   // completion write can be checked against everything else of the job.
   localparam int MaxJobs = 64;
+  localparam longint unsigned StepLimit = 200_000;
 
   bit          monitor_on;
+  bit          trace_on;
   int unsigned ar_seen    [MaxJobs] [AccTags];
   int unsigned r_done     [MaxJobs] [AccTags];
   int unsigned aw_seen    [MaxJobs] [AccTags];
   int unsigned b_done     [MaxJobs] [AccTags];
   int unsigned b_err      [MaxJobs];
-  int          ar_pending [      $];
-  int          aw_pending [      $];
 
   initial begin
     foreach (ar_seen[i, j]) begin
@@ -267,9 +271,31 @@ module tb_top
     foreach (b_err[i]) b_err[i] = 0;
   end
 
+  // Bursts in flight, oldest first
+  int ar_pending[$];
+  int aw_pending[$];
+
   function automatic bit counted(int where);
     return where >= 0 && where / 16 < MaxJobs;
   endfunction
+
+  // Bus trace with +TRACE
+  always @(posedge clk) begin
+    if (trace_on && rst_n) begin
+      if (psel && penable && pready)
+        $display(
+            "apb %0d: %s %03h %08h",
+            cycle,
+            pwrite ? "write" : "read",
+            paddr,
+            pwrite ? pwdata : prdata
+        );
+      if (arvalid && arready) $display("bus %0d: AR %010h len %0d", cycle, araddr, arlen);
+      if (rvalid && rready && rlast) $display("bus %0d: R last, resp %0d", cycle, rresp);
+      if (awvalid && awready) $display("bus %0d: AW %010h len %0d", cycle, awaddr, awlen);
+      if (bvalid && bready) $display("bus %0d: B resp %0d", cycle, bresp);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -287,9 +313,8 @@ module tb_top
       end
       if (awvalid && awready) begin
         automatic int where = eu_dpi_classify(longint'(awaddr), 1);
-        if (counted(
-                where
-            ) && where % 16 == AccCpl && (ar_pending.size() != 0 || aw_pending.size() != 0))
+        automatic bit completion = counted(where) && where % 16 == AccCpl;
+        if (completion && (ar_pending.size() != 0 || aw_pending.size() != 0))
           fail($sformatf(
                "completion of descriptor %0d issued with %0d reads and %0d writes outstanding",
                where / 16,
@@ -326,6 +351,8 @@ module tb_top
     @(posedge clk);
     penable <= 1'b1;
     @(posedge clk);
+    if (psel !== 1'b1 || penable !== 1'b1 || pwrite !== write || paddr !== addr)
+      fail($sformatf("APB %s of %03h was not driven on the bus", write ? "write" : "read", addr));
     while (pready !== 1'b1) begin
       waits++;
       if (waits > 16) begin
@@ -425,23 +452,14 @@ module tb_top
     $display("phase %0d: ring at %010h, %0d descriptors, STATUS %08h", phase, base, count, value);
   endtask
 
-  // PERF_JOB is kept for a descriptor when the poll sees the consumer index
-  // advance by exactly one, because it holds the most recent descriptor only.
   task automatic wait_ring(input int phase);
     int          size = eu_dpi_ring_size(phase);
     int          count = eu_dpi_ring_count(phase);
     logic [31:0] cons;
-    logic [31:0] last = 32'd0;
     logic [31:0] status;
-    logic [31:0] job_cycles;
     do begin
       repeat (256) @(posedge clk);
       apb_read(RegConsIdx, cons);
-      if (cons == (last + 1) % 32'(size)) begin
-        apb_read(RegPerfJob, job_cycles);
-        eu_dpi_job_cycles(phase, int'(last), int'(job_cycles));
-      end
-      last = cons;
       apb_read(RegStatus, status);
     end while (cons != 32'(count % size) || (status & (StatusBusy | StatusPending)) != 0);
     $display("phase %0d: ring done at cycle %0d", phase, cycle);
@@ -467,9 +485,9 @@ module tb_top
       fail($sformatf("descriptor %0d: STATUS.FLUSHING %b after the abort %s", n, status[2], where));
   endtask
 
-  task automatic missed(input int n, input string where);
-    fail($sformatf("descriptor %0d completed before the abort %s could be placed", n, where));
-  endtask
+  function automatic void missed(input int n, input string where);
+    fail($sformatf("descriptor %0d: the abort %s could not be placed", n, where));
+  endfunction
 
   // Completion writes are held for a while after an abort, so a completion
   // issued ahead of an outstanding response is seen by the monitor.
@@ -479,51 +497,69 @@ module tb_top
     hold_b = 1'b0;
   endtask
 
+  // A placed abort is reported to the model, which then expects its outcome
   task automatic place_abort(input int phase, input int n, input int plan);
     int unsigned errors_before;
     case (plan)
+      // No flush is needed before the job has started
       PlanFetch: begin
         while (ar_seen[n][AccFetch] == 0) @(posedge clk);
-        abort_now(n, "during the descriptor fetch", 1'b1);
+        abort_now(n, "during the descriptor fetch", 1'b0);
         if (r_done[n][AccFetch] != 0) fail("descriptor data arrived before the abort");
         hold_responses(100);
       end
       PlanWindow: begin
         while (ar_seen[n][AccWin] == 0 && !completion_issued(n)) @(posedge clk);
-        if (completion_issued(n)) missed(n, "during the window load");
+        if (completion_issued(n)) begin
+          missed(n, "during the window load");
+          return;
+        end
         abort_now(n, "during the window load", 1'b1);
         if (r_done[n][AccWin] != 0) fail("window data arrived before the abort");
         hold_responses(100);
       end
       PlanDoppler: begin
         while (aw_seen[n][AccDc] < 40 && !completion_issued(n)) @(posedge clk);
-        if (completion_issued(n)) missed(n, "during the Doppler pass");
+        if (completion_issued(n)) begin
+          missed(n, "during the Doppler pass");
+          return;
+        end
         abort_now(n, "during the Doppler pass", 1'b1);
         hold_responses(300);
       end
       PlanDrain: begin
-        while (!eu_dpi_doppler_written(phase, n) && !completion_issued(n)) @(posedge clk);
+        while (eu_dpi_doppler_written(phase, n) == 0 && !completion_issued(n)) @(posedge clk);
         hold_b = 1'b1;
         repeat (2) @(posedge clk);
-        if (aw_pending.size() == 0 || ar_seen[n][AccPmRd] != 0)
-          fail("no Doppler-pass response left to hold");
+        if (aw_pending.size() == 0 || ar_seen[n][AccPmRd] != 0) begin
+          hold_b = 1'b0;
+          missed(n, "with the last Doppler-pass responses held");
+          return;
+        end
         abort_now(n, "with the last Doppler-pass responses held", 1'b1);
         repeat (300) @(posedge clk);
         hold_b = 1'b0;
       end
       PlanBetween: begin
-        while (!eu_dpi_doppler_written(phase, n) && !completion_issued(n)) @(posedge clk);
+        while (eu_dpi_doppler_written(phase, n) == 0 && !completion_issued(n)) @(posedge clk);
         hold_ar = 1'b1;
         while (aw_pending.size() != 0) @(posedge clk);
         repeat (20) @(posedge clk);
-        if (ar_seen[n][AccPmRd] != 0) fail("range pass read before the abort between the passes");
+        if (ar_seen[n][AccPmRd] != 0) begin
+          hold_ar = 1'b0;
+          missed(n, "between the passes");
+          return;
+        end
         abort_now(n, "between the passes", 1'b1);
         repeat (50) @(posedge clk);
         hold_ar = 1'b0;
       end
       PlanRange: begin
         while (aw_seen[n][AccRec] < 2 && !completion_issued(n)) @(posedge clk);
-        if (completion_issued(n)) missed(n, "during the range pass");
+        if (completion_issued(n)) begin
+          missed(n, "during the range pass");
+          return;
+        end
         abort_now(n, "during the range pass", 1'b1);
         hold_responses(300);
       end
@@ -538,24 +574,31 @@ module tb_top
       PlanAbortErr: begin
         errors_before = int'(u_mem.wr_errors);
         while (int'(u_mem.wr_errors) == errors_before && !completion_issued(n)) @(posedge clk);
-        if (completion_issued(n)) missed(n, "ahead of the error response");
+        if (completion_issued(n)) begin
+          missed(n, "ahead of the error response");
+          return;
+        end
         abort_now(n, "ahead of the error response", 1'b1);
         if (b_err[n] != 0) fail("error response arrived before the abort");
       end
       PlanErrAbort: begin
         while (b_err[n] == 0 && !completion_issued(n)) @(posedge clk);
-        if (completion_issued(n)) missed(n, "after the error response");
+        if (completion_issued(n)) begin
+          missed(n, "after the error response");
+          return;
+        end
         if (aw_pending.size() == 0 && ar_pending.size() == 0)
           fail("nothing outstanding in the flush after the error response");
         abort_now(n, "in the flush after the error response", 1'b1);
         if (completion_issued(n)) fail("completion issued before the abort");
       end
-      default: ;
+      default: return;
     endcase
+    eu_dpi_note(phase, n, NotePlaced);
   endtask
 
   // Accesses that a descriptor made to its buffers after the abort allows
-  task automatic check_after_abort(input int n, input int plan);
+  function automatic void check_after_abort(input int n, input int plan);
     int unsigned reads = ar_seen[n][AccWin] + ar_seen[n][AccCube] + ar_seen[n][AccPmRd] +
         ar_seen[n][AccGather];
     int unsigned doppler_writes = aw_seen[n][AccDc] + aw_seen[n][AccPmWr];
@@ -584,30 +627,59 @@ module tb_top
            ));
     if ((plan == PlanAbortErr || plan == PlanErrAbort) && b_err[n] != 1)
       fail($sformatf("descriptor %0d received %0d error responses, expected 1", n, b_err[n]));
-  endtask
+  endfunction
 
   task automatic run_steps(input int phase);
-    int          size = eu_dpi_ring_size(phase);
-    int          count = eu_dpi_ring_count(phase);
-    logic [31:0] cons;
-    logic [31:0] status;
-    logic [31:0] job_cycles;
+    int                     size = eu_dpi_ring_size(phase);
+    int                     count = eu_dpi_ring_count(phase);
+    logic            [31:0] cons;
+    logic            [31:0] prod;
+    logic            [31:0] ctrl;
+    logic            [31:0] status;
+    logic            [31:0] job_cycles;
+    longint unsigned        started;
     monitor_on = 1'b1;
     setup_ring(phase);
     for (int n = 0; n < count; n++) begin
       automatic int plan = eu_dpi_plan(phase, n);
+
+      // Every descriptor starts on a fresh clock edge. An APB access that
+      // follows one of the previous loop iteration in the same time step
+      // loses its first nonblocking assignments in the simulator (5.052).
+      @(posedge clk);
       if (plan == PlanIdle) begin
         apb_write(RegCtrl, CtrlEnable | CtrlAbort);
         apb_expect(RegStatus, 32'd0, "STATUS after an abort while idle");
         $display("abort while idle before descriptor %0d at cycle %0d", n, cycle);
+        eu_dpi_note(phase, n, NotePlaced);
       end
       apb_write(RegProdIdx, 32'((n + 1) % size));
+      apb_expect(RegProdIdx, 32'((n + 1) % size), "PROD_IDX");
       place_abort(phase, n, plan);
+
+      // Completion
+      started = cycle;
       do begin
         repeat (64) @(posedge clk);
         apb_read(RegConsIdx, cons);
         apb_read(RegStatus, status);
-      end while (cons != 32'((n + 1) % size) || status[0]);
+      end while ((cons != 32'((n + 1) % size) || status[0]) && cycle - started < StepLimit);
+      if (cycle - started >= StepLimit) begin
+        apb_read(RegProdIdx, prod);
+        apb_read(RegCtrl, ctrl);
+        fail($sformatf(
+             "descriptor %0d did not complete in %0d cycles: CONS_IDX %0d, PROD_IDX %0d, CTRL %08h, STATUS %08h",
+             n,
+             StepLimit,
+             cons,
+             prod,
+             ctrl,
+             status
+             ));
+        hold_ar = 1'b0;
+        hold_b  = 1'b0;
+        break;
+      end
       apb_read(RegPerfJob, job_cycles);
       eu_dpi_job_cycles(phase, n, int'(job_cycles));
       check_after_abort(n, plan);
@@ -702,6 +774,7 @@ module tb_top
     hold_ar    = 1'b0;
     hold_b     = 1'b0;
     monitor_on = 1'b0;
+    trace_on   = $test$plusargs("TRACE");
     if (!$value$plusargs("TEST=%s", test)) $fatal(1, "no +TEST=<case>");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (eu_dpi_build(test, seed) != 0) $fatal(1, "unknown case %s", test);
@@ -720,6 +793,8 @@ module tb_top
     if (eu_dpi_knob("apb_checks") != 0) register_checks();
 
     for (int phase = 0; phase < phases; phase++) begin
+      // A fresh clock edge for the first APB access of the phase (see run_steps)
+      @(posedge clk);
       if (eu_dpi_knob("step") != 0) begin
         run_steps(phase);
         continue;
