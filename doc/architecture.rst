@@ -2,9 +2,9 @@
 .. architecture.rst : Eupen-RSP microarchitecture
 .. =============================================================================
 
-##########################
+###########################
 Eupen-RSP microarchitecture
-##########################
+###########################
 
 1. Design
 =========

@@ -420,19 +420,16 @@ both two's complement. Little-endian byte order is used throughout. The
 buffers of a job are listed below, with r an absolute range bin, m a chirp,
 k a Doppler bin and c a channel.
 
-=============  ===================================================  =========
-Buffer         Address of one element                               Access
-=============  ===================================================  =========
-Cube           CUBE_BASE + c·CUBE_CHAN_STRIDE + m·CUBE_CHIRP_STRIDE  read
-               + 4r
-Window table   WIN_BASE + 2m, 16-bit unsigned, 1.0 is 32768          read
-Doppler cube   DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4k   write,
-                                                                    gather
-Power map      PM_BASE + k·PM_ROW_STRIDE + 4r                        write or
-                                                                    read
-Records        REC_BASE + 16·i for record i                          write
-Snapshots      SNAP_BASE + i·SNAP_STRIDE + 4c for record i           write
-=============  ===================================================  =========
+=============  ============================================================  ==============
+Buffer         Address of one element                                        Access
+=============  ============================================================  ==============
+Cube           CUBE_BASE + c·CUBE_CHAN_STRIDE + m·CUBE_CHIRP_STRIDE + 4r     read
+Window table   WIN_BASE + 2m, 16-bit unsigned, 1.0 is 32768                  read
+Doppler cube   DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4k           write, gather
+Power map      PM_BASE + k·PM_ROW_STRIDE + 4r                                write or read
+Records        REC_BASE + 16·i for record i                                  write
+Snapshots      SNAP_BASE + i·SNAP_STRIDE + 4c for record i                   write
+=============  ============================================================  ==============
 
 The Doppler pass reads the cube only for r in the computed range, m from 0
 to D-1 and c from 0 to C-1, and writes the Doppler cube and the power map

@@ -441,8 +441,12 @@ def main():
             check=True,
         ).stdout.split()
 
+    # a later draw refills the quotas left open by rows that left the table
     unit_count = {unit: 0 for unit in UNITS}
     class_count = {"control": 0, "data": 0}
+    for row in existing:
+        unit_count[row[1]] += 1
+        class_count[row[4]] += 1
     rows = []
     for entry in shuffled:
         path, number = entry.rsplit(":", 1)
@@ -463,10 +467,10 @@ def main():
         unit_count[unit] += 1
         class_count[kind] += 1
         rows.append([unit, path, number, kind, operator, UNIT_TEST[unit], raw.strip(), new_code + comment])
-        if len(rows) == PER_UNIT * len(UNITS):
+        if len(existing) + len(rows) == PER_UNIT * len(UNITS):
             break
 
-    first_id = len(existing) + 1
+    first_id = max([int(row[0][1:]) for row in existing], default=0) + 1
     mode = "a" if existing else "w"
     with open(args.table, mode) as table:
         if not existing:
@@ -477,6 +481,9 @@ def main():
                 f"# source digest {digest}.\n"
             )
             table.write("\t".join(["id", "unit", "file", "line", "class", "operator", "test", "old", "new"]) + "\n")
+        else:
+            table.write(f"# Added by a later draw with seed {args.seed} from {len(candidates)} code lines, "
+                        f"source digest {digest}.\n")
         for offset, row in enumerate(rows):
             table.write("\t".join([f"M{first_id + offset:02d}"] + row) + "\n")
     print(f"{len(rows)} rows written to {args.table}: {class_count}")
