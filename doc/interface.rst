@@ -579,10 +579,10 @@ SUM    sum of the K smallest of the 2P/n group sums     sum of the KE smallest o
 These are the cell-averaging, greatest-of, smallest-of, ordered-statistic
 and censored mean-level detectors of the CFAR thesis (chapter on CFAR
 processors), and the ordered-sum detector of the Sum-CFAR paper (section on
-the proposed detector). For SUM each side is divided into P/n groups of n adjacent cells, which
-tile the side from end to end (cells i-W to i-W+n-1 form one leading group,
-cells i+G+1 to i+G+n one lagging group). Equal values are legal everywhere. With K = p the result
-equals the CA sum.
+the proposed detector). For SUM each side is divided into P/n groups of n
+adjacent cells, which tile the side from end to end (cells i-W to i-W+n-1
+form one leading group, cells i+G+1 to i+G+n one lagging group). Equal
+values are legal everywhere. With K = p the result equals the CA sum.
 
 10.3 Threshold and decision
 ---------------------------
@@ -673,7 +673,7 @@ SLVERR or DECERR on a data read or write of a    Flush. Completion with AXI and 
 job (window table, cube, power map, snapshot     failing address. The next descriptor runs.
 gather, Doppler cube, power map, snapshot or
 record write)
-Abort while BUSY and before the completion      Flush. Completion with ABORTED, or with AXI
+Abort while BUSY and before the completion       Flush. Completion with ABORTED, or with AXI
 write is issued                                  if an error response of the job arrives
                                                  before the completion write. The next
                                                  descriptor runs while ENABLE is set.
@@ -691,9 +691,9 @@ Error response on the completion write           The error is recorded in the ER
 
 Any data error response received before the completion write gives code AXI
 with the first failing address, whether an abort came before it or after
-it. Of several errors the first received is reported, and a read error and a
-write error received in the same cycle count as the read error first. A descriptor whose
-fetch failed is treated as having IRQ_EN clear.
+it. Of several errors the first received is reported, and a read error and
+a write error received in the same cycle count as the read error first. A
+descriptor whose fetch failed is treated as having IRQ_EN clear.
 
 A flush ends a job early. No unit starts new work. Outstanding reads are
 completed on the bus and their data discarded. Every write burst whose
