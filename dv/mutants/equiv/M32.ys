@@ -1,0 +1,20 @@
+# Only assertion logic changes, so the synthesis view must be unchanged
+read_slang -D SYNTHESIS -I @ROOT@/rtl/common @ROOT@/rtl/eu_pkg.sv @ROOT@/rtl/common/eu_fifo.sv @ROOT@/rtl/common/eu_ram_1r1w.sv @ROOT@/rtl/common/eu_ram_1rw.sv @ROOT@/rtl/common/eu_rr_arb.sv @ROOT@/rtl/common/eu_skid.sv @ROOT@/rtl/cfe/eu_cfe_list.sv @ROOT@/rtl/cfe/eu_cfe_rank.sv @ROOT@/rtl/cfe/eu_cfe.sv --top eu_cfe
+prep -flatten -top eu_cfe
+rename eu_cfe gold
+design -stash gold
+
+read_slang -D SYNTHESIS -I @GATE@/rtl/common @GATE@/rtl/eu_pkg.sv @GATE@/rtl/common/eu_fifo.sv @GATE@/rtl/common/eu_ram_1r1w.sv @GATE@/rtl/common/eu_ram_1rw.sv @GATE@/rtl/common/eu_rr_arb.sv @GATE@/rtl/common/eu_skid.sv @GATE@/rtl/cfe/eu_cfe_list.sv @GATE@/rtl/cfe/eu_cfe_rank.sv @GATE@/rtl/cfe/eu_cfe.sv --top eu_cfe
+prep -flatten -top eu_cfe
+rename eu_cfe gate
+design -stash gate
+
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+async2sync
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct
+equiv_simple -seq 2
+equiv_induct
+equiv_status -assert

@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# =============================================================================
+# prove.sh : equivalence proof of one surviving mutant
+# =============================================================================
+
+# Usage: prove.sh ID
+# dv/mutants/equiv/ID.sby proves a miter of the original and the mutated
+# module, ID.eqy runs eqy and ID.ys the Yosys equiv passes, with gold from rtl/
+# and gate from the mutated copy. @ROOT@ stands for the repository and @GATE@
+# for the copy.
+
+set -u
+
+id=$1
+root=$(pwd)
+out=${BUILD:-build}/mutants/$id-proof
+gate=$root/$out/tree
+
+MUTANT_OUT=$out dv/mutants/run_mutant.sh --apply "$id" >/dev/null
+if [ -f "$out/result" ]; then
+  echo "PROOF-$(cat "$out/result") $id"
+  exit 0
+fi
+
+# Gold and gate modules side by side, renamed
+path=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id { print $3 }' dv/mutants/mutants.tsv)
+module=$(basename "$path" .sv)
+sed "s/^module $module\b/module ${module}_gold/" "$path" >"$out/gold.sv"
+sed "s/^module $module\b/module ${module}_gate/" "$gate/$path" >"$out/gate.sv"
+
+for kind in sby eqy ys; do
+  config=dv/mutants/equiv/$id.$kind
+  [ -f "$config" ] || continue
+  cp "dv/mutants/equiv/$id.sv" "$out/miter.sv" 2>/dev/null
+  sed -e "s#@ROOT@#$root#g" -e "s#@GATE@#$gate#g" "$config" >"$out/$id.$kind"
+  status=ERROR
+  case $kind in
+    sby)
+      (cd "$out" && sby -f "$id.sby" >sby.log 2>&1)
+      status=$(awk '{ print $1 }' "$out/$id/status" 2>/dev/null)
+      ;;
+    eqy)
+      (cd "$out" && eqy -f "$id.eqy" >eqy.log 2>&1) && status=PASS
+      ;;
+    ys)
+      (cd "$out" && yosys -q -l yosys.log -s "$id.ys" >/dev/null 2>&1) && status=PASS
+      ;;
+  esac
+  echo "${status:-ERROR}" >"$out/result"
+done
+[ -f "$out/result" ] || echo NO-PROOF >"$out/result"
+echo "PROOF-$(cat "$out/result") $id"
