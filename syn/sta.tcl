@@ -1,0 +1,97 @@
+# =============================================================================
+# sta.tcl : setup timing of the synthesized netlist
+# =============================================================================
+
+set path_count 10
+set units {u_job u_rd u_wr u_ct u_fft u_nci u_cfe u_thr u_pk u_det}
+
+# The SIMPLE library has a timing group on an output pin, harmless here
+suppress_msg 1212
+
+foreach lib $::env(EU_SYNTH_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(EU_SYNTH_NETLIST)
+link_design eu_top
+read_sdc $::env(EU_SYNTH_SDC)
+
+# Unit of a pin, from its top-level instance
+proc pin_unit {pin} {
+  set name [get_full_name $pin]
+  set slash [string first / $name]
+  if {$slash < 0} {
+    return port
+  }
+  return [string range $name 0 [expr {$slash - 1}]]
+}
+
+# =============================================================================
+# Summary
+# =============================================================================
+
+set wns [worst_slack -max]
+set tns [total_negative_slack -max]
+set hold_wns [worst_slack -min]
+puts [format "Setup WNS %.1f ps, TNS %.1f ps" $wns $tns]
+puts [format "Hold WNS %.1f ps (ideal clock, repaired in layout)" $hold_wns]
+
+# =============================================================================
+# Worst endpoint by unit
+# =============================================================================
+
+set worst [dict create]
+set failing [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 100000 \
+                -endpoint_path_count 1 -unique_paths_to_endpoint] {
+  set unit [pin_unit [get_property $path endpoint]]
+  set slack [get_property $path slack]
+  if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
+    dict set worst $unit $slack
+  }
+  if {$slack < 0} {
+    dict incr failing $unit
+  } elseif {![dict exists $failing $unit]} {
+    dict set failing $unit 0
+  }
+}
+
+puts ""
+puts [format "%-10s %12s %10s" "End unit" "Slack (ps)" "Failing"]
+foreach unit [lsort [dict keys $worst]] {
+  puts [format "%-10s %12.1f %10d" $unit [dict get $worst $unit] [dict get $failing $unit]]
+}
+
+# =============================================================================
+# Worst paths
+# =============================================================================
+
+puts ""
+puts "Worst $path_count paths"
+puts [format "%10s  %-8s %-8s %s" "Slack (ps)" "From" "To" "Start point -> end point"]
+foreach path [find_timing_paths -path_delay max -group_path_count $path_count \
+                -endpoint_path_count 1 -sort_by_slack] {
+  set start [get_property $path startpoint]
+  set end [get_property $path endpoint]
+  puts [format "%10.1f  %-8s %-8s %s -> %s" [get_property $path slack] \
+          [pin_unit $start] [pin_unit $end] [get_full_name $start] [get_full_name $end]]
+}
+
+puts ""
+report_checks -path_delay max -group_path_count 1 -fields {fanout cap slew} -digits 1
+
+set failed 0
+foreach unit $units {
+  if {![dict exists $worst $unit]} {
+    puts "FAIL: no timed endpoint in $unit"
+    set failed 1
+  }
+}
+if {$wns < 0} {
+  puts [format "FAIL: setup WNS %.1f ps is negative at a %.0f ps period" $wns [get_property [get_clocks clk_i] period]]
+  set failed 1
+}
+if {$failed} {
+  exit 1
+}
+puts "PASS"
+exit 0
