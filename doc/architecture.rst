@@ -158,8 +158,8 @@ bit permutations of the sample index, the slot address of every tile is a
 bit permutation of its write index, composed once more at each reuse. At
 D = 512 one tile fills the buffer. At smaller D the buffer holds
 8192/(16·D) regions, so tile t+1 is written while tile t is read. Storage is
-banked per sample with an XOR bank function whose columns are distinct and
-non-zero, which keeps the four samples of a write beat and the two samples
+16 banks of 512 samples with an XOR bank function whose columns are
+distinct and non-zero, which keeps the four samples of a write beat and the two samples
 of an FFT read in different banks under every permutation. A write that
 meets a read on a bank waits in a short queue, and the FFT read has
 priority.
@@ -198,8 +198,10 @@ is swept and written out from one region while the next one accumulates in
 another. The port budget per cycle is two reads and two writes for
 accumulation, with priority, two reads and one write for the sweep (the
 power of a cell is read again when its decision is written) and up to
-four reads for the write-out. The banking keeps accumulation free of
-conflicts, and the sweep and write-out retry.
+four reads for the write-out. The accumulator has 32 banks of 256 words,
+selected by two bits of the tile slot, the half of the line and two bits of
+the pair index, which keeps accumulation free of conflicts. The sweep and
+write-out retry.
 
 4. Range pass
 =============
@@ -226,9 +228,13 @@ group sums, which pass through a delay line of segments P, G, CUT, G and P.
 The segment boundaries give the group sums that enter and leave each side.
 CA, GO and SO use sliding side sums. The ordered modes keep n sorted lists,
 one per CUT phase modulo n, each with 2P/n group sums, in one array of up
-to 128 entries partitioned at run time. Each CUT updates the list of its
-phase with two removals and two insertions in one cycle, with positions
-decoded from per-entry compares.
+to 128 entries partitioned at run time. Values stay in fixed slots and each
+slot carries its rank in its list. The slots written at a step are the ones
+whose group sums leave the window, so a removal needs no search, and every
+rank moves by at most two, computed from per-entry compares without a
+carry chain across the list. The update takes one cycle at n = 1. The sum
+of the k smallest entries comes from a two-stage masked adder tree, and OS
+uses the same tree with a single rank.
 
 eu_thr compares x·2^26 with M·Z·2^E exactly, so no scaling of the power
 map by a power of two can change a decision. The margin is formed from

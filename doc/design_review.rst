@@ -72,7 +72,7 @@ the fix.
      - rst_ni is asserted together with the reset of the AXI subordinate, as
        AXI requires, and the testbench memory drops in-flight transfers on
        reset.
-     - top_reset_mid (fails, see the known issues of the README)
+     - top_reset_mid
    * - 6
      - Record 3's write returns SLVERR while records 4 and 5 return OKAY, or a
        snapshot gather fails after its record was written. The count
