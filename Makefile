@@ -39,7 +39,7 @@ VERILATOR_TEST = scripts/run_test.sh $@ sh -c '$(VERILATOR) $(TB_FLAGS) $(TB_INC
 TESTS :=
 
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
-include $(wildcard syn/synth.mk dv/mutants/mutants.mk)
+include $(wildcard syn/*.mk dv/mutants/*.mk dv/formal/*.mk dv/coverage/*.mk)
 
 # =============================================================================
 # Targets

@@ -3,7 +3,11 @@
 # =============================================================================
 
 set path_count 10
+set top [expr {[info exists ::env(EU_SYNTH_TOP)] ? $::env(EU_SYNTH_TOP) : "eu_top"}]
 set units {u_job u_rd u_wr u_ct u_fft u_nci u_cfe u_thr u_pk u_det}
+if {$top ne "eu_top"} {
+  set units {}
+}
 
 # The SIMPLE library has a timing group on an output pin, harmless here
 suppress_msg 1212
@@ -12,7 +16,7 @@ foreach lib $::env(EU_SYNTH_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(EU_SYNTH_NETLIST)
-link_design eu_top
+link_design $top
 read_sdc $::env(EU_SYNTH_SDC)
 
 # Unit of a pin, from its top-level instance

@@ -8,6 +8,7 @@ set out_dir  $::env(EU_SYNTH_DIR)
 set libs     $::env(EU_SYNTH_LIBS)
 set platform $::env(FLOW_HOME)/platforms/asap7
 
+set top      [expr {[info exists ::env(EU_SYNTH_TOP)] ? $::env(EU_SYNTH_TOP) : "eu_top"}]
 set units {job rd wr ct fft nci cfe thr pk det}
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
@@ -33,18 +34,20 @@ foreach cell $dont_use {
 
 read_liberty -overwrite -setattr liberty_cell -lib {*}$libs
 read_slang -D SYNTHESIS -D EU_ASAP7_MACROS --keep-hierarchy --ignore-assertions \
-  -f rtl/eu.f --top eu_top
-hierarchy -check -top eu_top
+  -f rtl/eu.f --top $top
+hierarchy -check -top $top
 
-foreach unit $units {
-  setattr -mod -set keep_hierarchy 1 "eu_${unit}\$eu_top.u_${unit}"
+if {$top eq "eu_top"} {
+  foreach unit $units {
+    setattr -mod -set keep_hierarchy 1 "eu_${unit}\$eu_top.u_${unit}"
+  }
 }
 
 # =============================================================================
 # Generic synthesis
 # =============================================================================
 
-synth -top eu_top -flatten -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+synth -top $top -flatten -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 chformal -remove
 delete t:\$print
 renames -wire
@@ -82,4 +85,4 @@ insbuf -buf BUFx2_ASAP7_75t_R A Y
 
 check -assert -mapped
 tee -q -o $out_dir/stat.json stat -json
-write_verilog -noattr -noexpr -nohex -nodec $out_dir/eu_top.v
+write_verilog -noattr -noexpr -nohex -nodec $out_dir/$top.v

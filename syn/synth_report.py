@@ -5,6 +5,7 @@
 
 import gzip
 import json
+import os
 import re
 import sys
 
@@ -41,6 +42,7 @@ def read_liberty(paths):
 
 def main():
     stat_path, report_path = sys.argv[1], sys.argv[2]
+    whole = os.environ.get('EU_SYNTH_TOP', 'eu_top') == 'eu_top'
     area, sequential = read_liberty(sys.argv[3:])
     with open(stat_path) as text:
         modules = json.load(text)['modules']
@@ -92,13 +94,13 @@ def main():
     if unknown:
         failures.append('cells without Liberty area: ' + ' '.join(sorted(unknown)))
     missing = [f'eu_{unit}' for unit in UNITS if f'eu_{unit}' not in {row[0] for row in rows}]
-    if missing:
+    if missing and whole:
         failures.append('no statistics for ' + ' '.join(missing))
-    if not macros:
+    if not macros and whole:
         failures.append('no SRAM macros in the netlist')
-    if total_area > CELL_LIMIT_UM2:
+    if total_area > CELL_LIMIT_UM2 and whole:
         failures.append(f'standard-cell area {total_area:.1f} um2 exceeds the limit of {CELL_LIMIT_UM2:.0f} um2')
-    if sram_bits > SRAM_LIMIT_BITS:
+    if sram_bits > SRAM_LIMIT_BITS and whole:
         failures.append(f'SRAM {sram_bits / 1024:.1f} kbit exceeds the limit of {SRAM_LIMIT_BITS // 1024} kbit')
     lines.append(f'Standard-cell area {total_area:.1f} um2, limit {CELL_LIMIT_UM2:.0f} um2')
     lines.append(f'SRAM {sram_bits / 1024:.1f} kbit, limit {SRAM_LIMIT_BITS // 1024} kbit')
