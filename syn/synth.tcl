@@ -10,7 +10,20 @@ set platform $::env(FLOW_HOME)/platforms/asap7
 
 set top      [expr {[info exists ::env(EU_SYNTH_TOP)] ? $::env(EU_SYNTH_TOP) : "eu_top"}]
 set units {job rd wr ct fft nci cfe thr pk det}
-set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Cells kept out, shared with the layout flow
+set dont_use {}
+set list [open syn/dont_use.txt]
+foreach line [split [read $list] "\n"] {
+  set pattern [string trim [lindex [split $line #] 0]]
+  if {$pattern ne ""} {
+    lappend dont_use $pattern
+  }
+}
+close $list
+if {$dont_use eq {}} {
+  error "syn/dont_use.txt lists no cells"
+}
 
 # Clock period from the constraints
 set sdc [open $::env(EU_SYNTH_SDC)]
@@ -77,7 +90,9 @@ abc -script $out_dir/abc.script {*}$lib_args {*}$dont_use_args \
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
-insbuf -buf BUFx2_ASAP7_75t_R A Y
+
+# Pass-through and constant ports stay assign statements, which OpenSTA reads.
+# No buffers are inserted for them, because layout would remove them again.
 
 # =============================================================================
 # Checks and results

@@ -17,6 +17,7 @@ CELL_RE = re.compile(r'^\s*cell\s*\(\s*"?([\w$]+)"?\s*\)')
 AREA_RE = re.compile(r'^\s*area\s*:\s*([0-9.eE+-]+)')
 STATE_RE = re.compile(r'^\s*(ff|latch)\s*\(')
 MACRO_RE = re.compile(r'^fake\w*_(\d+)x(\d+)$')
+BUFFER_RE = re.compile(r'^BUFx')
 
 
 def read_liberty(paths):
@@ -56,6 +57,7 @@ def main():
         name = name.lstrip('\\')
         cell_area = 0.0
         flops = 0
+        buffers = 0
         for cell, count in module.get('num_cells_by_type', {}).items():
             cell = cell.lstrip('\\')
             shape = MACRO_RE.match(cell)
@@ -64,13 +66,15 @@ def main():
             elif cell in area:
                 cell_area += area[cell] * count
                 flops += count if cell in sequential else 0
+                buffers += count if BUFFER_RE.match(cell) else 0
             elif cell not in submodules:
                 unknown.add(cell)
         unit = 'eu_top (glue)' if name == 'eu_top' else name.split('$')[0]
-        rows.append((unit, cell_area, flops))
+        rows.append((unit, cell_area, flops, buffers))
 
     total_area = sum(row[1] for row in rows)
     total_flops = sum(row[2] for row in rows)
+    total_buffers = sum(row[3] for row in rows)
     sram_bits = 0
     for cell, count in macros.items():
         words, bits = (int(x) for x in MACRO_RE.match(cell).groups())
@@ -78,10 +82,10 @@ def main():
 
     # Report
     lines = ['Standard cells by unit (slow corner RVT, um2)', '']
-    lines.append(f'{"Unit":<16}{"Area":>12}{"Flops":>10}')
-    for unit, cell_area, flops in sorted(rows, key=lambda row: -row[1]):
-        lines.append(f'{unit:<16}{cell_area:>12.1f}{flops:>10}')
-    lines.append(f'{"Total":<16}{total_area:>12.1f}{total_flops:>10}')
+    lines.append(f'{"Unit":<16}{"Area":>12}{"Flops":>10}{"Buffers":>10}')
+    for unit, cell_area, flops, buffers in sorted(rows, key=lambda row: -row[1]):
+        lines.append(f'{unit:<16}{cell_area:>12.1f}{flops:>10}{buffers:>10}')
+    lines.append(f'{"Total":<16}{total_area:>12.1f}{total_flops:>10}{total_buffers:>10}')
     lines += ['', 'SRAM macros', '']
     lines.append(f'{"Macro":<22}{"Count":>7}{"kbit":>10}')
     for cell, count in sorted(macros.items()):

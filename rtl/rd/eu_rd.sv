@@ -6,7 +6,9 @@
 
 module eu_rd
   import eu_pkg::*;
-(
+#(
+    parameter int unsigned MaxOutstanding = RdOutstand
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
@@ -49,7 +51,7 @@ module eu_rd
     output logic     idle_o
 );
 
-  localparam int unsigned TrackDepth = RdOutstand;
+  localparam int unsigned TrackDepth = MaxOutstanding;
   localparam int unsigned TrackCountW = $clog2(TrackDepth + 1);
   localparam int unsigned BeatIndexW = 4;
 
@@ -58,7 +60,7 @@ module eu_rd
     logic [AxiAddrW-1:4]  beat_addr;
     logic [RdClientW-1:0] client;
     logic [1:0]           lane;
-    logic [RsvElemW-1:0]  elems;
+    logic [1:0]           tail;
     logic                 run_last;
     logic                 cmd_last;
     logic                 gather;
@@ -93,8 +95,12 @@ module eu_rd
   logic [RdClients-1:0] gen_cmd_last;
   logic [RdClients-1:0] gen_gather;
 
+  // Descriptor and power-map row fetches are single runs and gathers walk
+  // two dimensions
   for (genvar client = 0; client < RdClients; client++) begin : gen_client
-    eu_rd_gen u_gen (
+    eu_rd_gen #(
+        .Dims((client == RdDesc || client == RdRow) ? 1 : (client == RdGather) ? 2 : 3)
+    ) u_gen (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .live_i     (live_q),
@@ -198,7 +204,7 @@ module eu_rd
           beat_addr: gen_beat_addr[winner],
           client: winner,
           lane: gen_lane[winner],
-          elems: gen_elems[winner],
+          tail: 2'(2'd0 - gen_lane[winner] - gen_elems[winner][1:0]),
           run_last: gen_run_last[winner],
           cmd_last: gen_cmd_last[winner],
           gather: gen_gather[winner]
@@ -224,17 +230,17 @@ module eu_rd
   // Read data beats
   // ===========================================================================
 
+  // The first beat of a burst skips head.lane lanes and the last beat drops
+  // head.tail lanes, which is all the packer needs to know of its elements.
+
   logic                  pack_ready;
   logic                  first_q;
-  logic [  RsvElemW-1:0] left_q;
   logic [BeatIndexW-1:0] beat_index_q;
   logic                  err_seen_q;
   logic                  beat_err;
   logic [           1:0] beat_lane;
-  logic [  RsvElemW-1:0] beat_avail;
-  logic [           2:0] beat_room;
+  logic [           1:0] beat_tail;
   logic [           2:0] beat_count;
-  logic [  RsvElemW-1:0] beat_left;
   logic                  group_end;
 
   assign rready_o   = live_q && pack_ready;
@@ -243,16 +249,13 @@ module eu_rd
   assign beat_err   = rresp_i[1];
 
   assign beat_lane  = first_q ? head.lane : 2'd0;
-  assign beat_avail = first_q ? head.elems : left_q;
-  assign beat_room  = 3'(BeatElems) - 3'(beat_lane);
-  assign beat_count = (RsvElemW'(beat_room) < beat_avail) ? beat_room : 3'(beat_avail);
-  assign beat_left  = beat_avail - RsvElemW'(beat_count);
+  assign beat_tail  = rlast_i ? head.tail : 2'd0;
+  assign beat_count = 3'(BeatElems) - 3'(beat_lane) - 3'(beat_tail);
   assign group_end  = rlast_i && (head.cmd_last || (head.run_last && !head.gather));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q      <= 1'b1;
-      left_q       <= '0;
       beat_index_q <= '0;
       err_seen_q   <= 1'b0;
     end else if (r_take) begin
@@ -265,7 +268,6 @@ module eu_rd
         beat_index_q <= beat_index_q + 1'b1;
         err_seen_q   <= err_seen_q || beat_err;
       end
-      left_q <= beat_left;
     end
   end
 
@@ -299,46 +301,11 @@ module eu_rd
   assign err_o       = err_q;
 
   // ===========================================================================
-  // Beat register
-  // ===========================================================================
-
-  // Data is discarded during a flush, while the burst tracking above still
-  // follows every beat.
-
-  logic                 beat_valid_q;
-  logic [ AxiDataW-1:0] beat_data_q;
-  logic [          1:0] beat_lane_q;
-  logic [          2:0] beat_count_q;
-  logic [RdClientW-1:0] beat_client_q;
-  logic                 beat_group_end_q;
-  logic                 beat_cmd_last_q;
-  logic                 beat_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_valid_q <= 1'b0;
-    end else if (flush_i) begin
-      beat_valid_q <= 1'b0;
-    end else if (pack_ready) begin
-      beat_valid_q <= r_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_take) begin
-      beat_data_q      <= rdata_i;
-      beat_lane_q      <= beat_lane;
-      beat_count_q     <= beat_count;
-      beat_client_q    <= head.client;
-      beat_group_end_q <= group_end;
-      beat_cmd_last_q  <= rlast_i && head.cmd_last;
-      beat_err_q       <= beat_err;
-    end
-  end
-
-  // ===========================================================================
   // Packing
   // ===========================================================================
+
+  // R beats go straight into the packer. Data is discarded during a flush,
+  // while the burst tracking above still follows every beat.
 
   logic pack_busy;
 
@@ -346,22 +313,21 @@ module eu_rd
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush_i),
-      .in_valid_i    (beat_valid_q),
+      .in_valid_i    (r_take),
       .in_ready_o    (pack_ready),
-      .in_data_i     (beat_data_q),
-      .in_lane_i     (beat_lane_q),
-      .in_count_i    (beat_count_q),
-      .in_client_i   (beat_client_q),
-      .in_group_end_i(beat_group_end_q),
-      .in_cmd_last_i (beat_cmd_last_q),
-      .in_err_i      (beat_err_q),
+      .in_data_i     (rdata_i),
+      .in_lane_i     (beat_lane),
+      .in_count_i    (beat_count),
+      .in_client_i   (head.client),
+      .in_group_end_i(group_end),
+      .in_cmd_last_i (rlast_i && head.cmd_last),
+      .in_err_i      (beat_err),
       .data_valid_o  (data_valid_o),
       .data_o        (data_o),
       .busy_o        (pack_busy)
   );
 
-  assign idle_o = (gen_busy == '0) && (track_count == '0) && !beat_valid_q && !pack_busy
-                && !err_valid_q;
+  assign idle_o = (gen_busy == '0) && (track_count == '0) && !pack_busy && !err_valid_q;
 
   // ===========================================================================
   // Assertions
@@ -379,15 +345,46 @@ module eu_rd
   `EU_ASSERT(ar_len_limit, arvalid_o |-> (arlen_o < AxiLenW'(MaxBurst)))
   `EU_ASSERT(ar_beat_aligned, arvalid_o |-> (araddr_o[3:0] == 4'b0000))
   `EU_ASSERT(ar_in_page, arvalid_o |-> (32'(araddr_o[11:4]) + 32'(arlen_o) < PageBytes / BeatBytes))
-  `EU_ASSERT(outstanding_limit, 32'(track_count) <= RdOutstand)
+  `EU_ASSERT(outstanding_limit, 32'(track_count) <= MaxOutstanding)
   `EU_ASSERT(issue_has_room, issue |-> track_ready)
   `EU_ASSERT(ar_tracked, arvalid_o |-> head_valid)
   `EU_ASSERT(grant_requested, issue |-> (gen_issue & ~gen_req) == '0)
   `EU_ASSERT(r_after_ar, rvalid_i |-> (32'(track_count) > 32'(arvalid_q)))
-  `EU_ASSERT(r_last_matches, r_take |-> (rlast_i == (beat_left == '0)))
-  `EU_ASSERT(beat_has_elements, r_take |-> (beat_count != '0) && (beat_avail != '0))
+  `EU_ASSERT(beat_has_elements, r_take |-> (beat_count != '0))
   `EU_ASSERT(r_burst_length, r_take && !rlast_i |-> (beat_index_q != '1))
   `EU_ASSERT(rready_gap, !rready_o && live_q |=> rready_o)
   `EU_ASSERT(no_data_in_flush, flush_i |=> (data_valid_o == '0))
+
+`ifndef SYNTHESIS
+
+  // ===========================================================================
+  // R burst length check
+  // ===========================================================================
+
+  // Beats per burst are counted on R against the lengths of the bursts in
+  // the order their addresses were issued.
+
+  int unsigned check_lengths[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_lengths.delete();
+    end else begin
+      if (issue) begin
+        check_lengths.push_back(32'(gen_len[winner]) + 1);
+      end
+      if (r_take) begin
+        assert (check_lengths.size() != 0)
+        else $error("%m: R beat with no burst issued");
+        assert (rlast_i == (32'(beat_index_q) + 1 == check_lengths[0]))
+        else $error("%m: rlast on beat %0d of a %0d-beat burst", beat_index_q, check_lengths[0]);
+        if (rlast_i) begin
+          void'(check_lengths.pop_front());
+        end
+      end
+    end
+  end
+
+`endif
 
 endmodule

@@ -6,7 +6,9 @@
 
 module eu_rd_gen
   import eu_pkg::*;
-(
+#(
+    parameter int unsigned Dims = 3
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   live_i,
@@ -86,8 +88,8 @@ module eu_rd_gen
   assign fits        = (span <= cap_elems);
   assign beats       = fits ? BurstW'((span + SpanW'(3)) >> 2) : cap;
   assign elems       = fits ? RsvElemW'(left_q) : RsvElemW'(cap_elems - SpanW'(lane));
-  assign more_inner  = (inner_left_q != '0);
-  assign more_outer  = (outer_left_q != '0);
+  assign more_inner  = (Dims > 1) && (inner_left_q != '0);
+  assign more_outer  = (Dims > 2) && (outer_left_q != '0);
 
   assign rsv_o.elems = elems;
   assign beat_addr_o = addr_q[AxiAddrW-1:4];
@@ -103,20 +105,20 @@ module eu_rd_gen
   // ===========================================================================
 
   // One adder per client: the page or 16-beat step inside a run, the inner
-  // stride or the outer stride.
+  // stride or the outer stride. The walk registers of a dimension the client
+  // does not use have no fanout and are removed in synthesis.
 
   logic [AxiAddrW-1:0] step_base;
   logic [AxiAddrW-1:0] step;
   logic [AxiAddrW-1:0] step_sum;
 
   always_comb begin
-    if (!fits) begin
-      step_base = {addr_q[AxiAddrW-1:4], 4'b0000};
-      step      = AxiAddrW'({cap, 4'b0000});
-    end else if (more_inner) begin
+    step_base = {addr_q[AxiAddrW-1:4], 4'b0000};
+    step      = AxiAddrW'({cap, 4'b0000});
+    if (fits && more_inner) begin
       step_base = run_addr_q;
       step      = AxiAddrW'(stride1_q);
-    end else begin
+    end else if (fits && more_outer) begin
       step_base = row_addr_q;
       step      = AxiAddrW'(stride2_q);
     end
@@ -204,6 +206,8 @@ module eu_rd_gen
   `EU_ASSERT(cmd_elements,
              accept |-> (cmd_i.run_elems != '0) && (cmd_i.runs1 != '0) && (cmd_i.runs2 != '0))
   `EU_ASSERT(cmd_run_size, accept |-> (32'(cmd_i.run_elems) <= MaxRange))
+  `EU_ASSERT(cmd_dims,
+             accept |-> ((Dims > 1) || (cmd_i.runs1 == 10'd1)) && ((Dims > 2) || (cmd_i.runs2 == 1)))
   `EU_ASSERT(cmd_word_aligned, accept |-> (cmd_i.addr[1:0] == 2'b00))
   `EU_ASSERT(issue_reserved, issue_i |-> reserved_q)
   `EU_ASSERT(burst_elements, active_q |-> (elems != '0) && (32'(elems) <= MaxBurst * BeatElems))

@@ -6,7 +6,9 @@
 
 module eu_wr
   import eu_pkg::*;
-(
+#(
+    parameter int unsigned MaxOutstanding = WrOutstand
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
@@ -55,8 +57,8 @@ module eu_wr
 );
 
   localparam int unsigned DataDepth = 64;
-  localparam int unsigned QueueDepth = 8;
-  localparam int unsigned PendW = $clog2(WrOutstand + 1);
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned PendW = $clog2(MaxOutstanding + 1);
   localparam int unsigned BurstW = 5;  // 1 to 16 beats
   localparam logic [BurstW-1:0] MaxBeats = BurstW'(MaxBurst);
 
@@ -399,7 +401,7 @@ module eu_wr
 
   eu_fifo #(
       .Width($bits(pending_t)),
-      .Depth(WrOutstand)
+      .Depth(MaxOutstanding)
   ) u_pending (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -489,7 +491,7 @@ module eu_wr
   `EU_ASSERT(aw_in_page, awvalid_o |-> (32'(awaddr_o[11:4]) + 32'(awlen_o) < PageBytes / BeatBytes))
   `EU_ASSERT(data_bounded, 32'(data_count) <= DataDepth)
   `EU_ASSERT(queue_bounded, 32'(queue_count) <= QueueDepth)
-  `EU_ASSERT(outstanding_limit, 32'(pend_count) <= WrOutstand)
+  `EU_ASSERT(outstanding_limit, 32'(pend_count) <= MaxOutstanding)
   `EU_ASSERT(w_pending_bounded, 32'(w_pending_q) <= 32'(pend_count))
   `EU_ASSERT(w_pending_no_underflow, w_take && wlast_o |-> (w_pending_q != '0))
   `EU_ASSERT(b_after_aw, bvalid_i |-> (32'(pend_count) > 32'(awvalid_q)))

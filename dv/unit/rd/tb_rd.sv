@@ -129,6 +129,9 @@ module tb_rd;
   int unsigned                   latency_max;
   int unsigned                   fault_pct;
   bit                            throughput_mode;
+  bit                            directed_mode;
+  bit                            directed_pending;
+  rd_cmd_t                       directed_cmd;
   logic            [Clients-1:0] enable;
 
   int unsigned                   errors;
@@ -280,6 +283,10 @@ module tb_rd;
       base = base | FaultZone;
     end
 
+    if (directed_mode) begin
+      return directed_cmd;
+    end
+
     if (throughput_mode) begin
       // one tile row: 16 bins, 128 chirps, 4 channels
       command.addr      = base + AxiAddrW'(4 * ($urandom % 2 == 0 ? 237 : 256));
@@ -323,7 +330,7 @@ module tb_rd;
     command.runs2   = ChanCntW'(coin(30) ? 1 : 1 + $urandom % 3);
     command.stride1 = 4 * ($urandom % 4096);
     command.stride2 = 4 * ($urandom % 32768);
-    if (command.run_elems > 300) begin
+    if (command.run_elems > 300 || client == RdDesc || client == RdRow) begin
       command.runs1 = 1;
       command.runs2 = 1;
     end
@@ -438,6 +445,7 @@ module tb_rd;
         // commands
         if (cmd_valid[client] && cmd_ready[client]) begin
           expect_command(RdClientW'(client), cmd[client]);
+          directed_pending = 1'b0;
           if (throughput_mode) begin
             first_accept = cycle;
             tput_elems   = cmd[client].run_elems * cmd[client].runs1 * cmd[client].runs2;
@@ -446,9 +454,10 @@ module tb_rd;
         if (flush) begin
           cmd_valid[client] <= 1'b0;
         end else if (!cmd_valid[client] || cmd_ready[client]) begin
-          if (enable[client] && want_beat[client].size() < 200 && coin(
+          if (directed_mode ? (enable[client] && directed_pending) :
+              (enable[client] && want_beat[client].size() < 200 && coin(
                   throughput_mode ? 100 : 5
-              ) && !(throughput_mode && tput_elems != 0)) begin
+              ) && !(throughput_mode && tput_elems != 0))) begin
             cmd_valid[client] <= 1'b1;
             cmd[client]       <= make_command(client);
           end else begin
@@ -730,11 +739,46 @@ module tb_rd;
     tput_elems      = 0;
   endtask
 
+  // One burst whose every beat fails, offered in the first cycle after a
+  // reset. The error report must name its first beat.
+  task automatic first_burst_fault(input string name, input int unsigned client,
+                                   input logic [RunElemW-1:0] elems);
+    int unsigned         reports_before;
+    logic [AxiAddrW-1:0] offset;
+    reports_before = faults_checked;
+    offset = AxiAddrW'(32'(64 * (1 + $urandom % 32)));
+    settings(100, 100, 100, 1, 10, 100);
+    directed_cmd = '{
+        addr: region_base(client) | FaultZone | offset,
+        run_elems: elems,
+        runs1: 10'd1,
+        stride1: '0,
+        runs2: ChanCntW'(1),
+        stride2: '0,
+        gather: 1'b0
+    };
+    do_reset();
+    directed_mode    = 1'b1;
+    directed_pending = 1'b1;
+    enable           = '0;
+    enable[client]   = 1'b1;
+    while (directed_pending) begin
+      @(negedge clk);
+    end
+    drain(name);
+    enable        = '0;
+    directed_mode = 1'b0;
+    if (faults_checked != reports_before + 1) begin
+      fail($sformatf("%s: %0d error reports, expected 1", name, faults_checked - reports_before));
+    end
+  endtask
+
   initial begin
     rst_n           = 1'b0;
     flush           = 1'b0;
     enable          = '0;
     throughput_mode = 1'b0;
+    directed_mode   = 1'b0;
     errors          = 0;
     beats_checked   = 0;
     bursts_checked  = 0;
@@ -780,6 +824,10 @@ module tb_rd;
     end
     traffic(5000);
     drain("after reset");
+
+    // error response in the first burst after a reset
+    first_burst_fault("first burst fails, one beat", RdRow, RunElemW'(4));
+    first_burst_fault("first burst fails, five beats", RdTile, RunElemW'(17));
 
     // corner-turn stream at long latency
     outstanding_max = 0;
