@@ -5,8 +5,9 @@
 `include "eu_assert.svh"
 
 module eu_fifo #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 4
+    parameter int unsigned Width     = 32,
+    parameter int unsigned Depth     = 4,
+    parameter int unsigned FlopLimit = 4096
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -22,7 +23,6 @@ module eu_fifo #(
 
   localparam int unsigned PtrWidth = $clog2(Depth);
   localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam int unsigned FlopLimit = 4096;
   localparam logic [PtrWidth-1:0] LastSlot = PtrWidth'(Depth - 1);
   localparam logic [CountWidth-1:0] Full = CountWidth'(Depth);
 

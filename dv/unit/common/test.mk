@@ -7,7 +7,7 @@ COMMON_TB := $(sort $(wildcard dv/unit/common/tb_*.sv))
 TESTS += tb_common tb_common_macros
 
 tb_common: TB_TOP  = tb_common
-tb_common: TB_SRCS = $(COMMON_RTL) $(COMMON_TB)
+tb_common: TB_SRCS = $(COMMON_RTL) $(COMMON_TB) dv/formal/eu_fifo_sva.sv dv/formal/eu_rr_arb_sva.sv
 tb_common:
 	@$(VERILATOR_TEST)
 

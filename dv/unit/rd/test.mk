@@ -8,12 +8,14 @@ WR_RTL := $(shell cat rtl/wr/wr.f)
 TESTS += tb_rd tb_wr
 
 tb_rd: TB_TOP  = tb_rd
-tb_rd: TB_SRCS = $(PKG_RTL) $(COMMON_RTL) $(RD_RTL) dv/unit/rd/tb_rd.sv
+tb_rd: TB_SRCS = $(PKG_RTL) $(COMMON_RTL) $(RD_RTL) dv/unit/rd/tb_rd.sv \
+                 $(addprefix dv/formal/,eu_fifo_sva.sv eu_rr_arb_sva.sv eu_rd_sva.sv)
 tb_rd:
 	@$(VERILATOR_TEST)
 
 tb_wr: TB_TOP  = tb_wr
-tb_wr: TB_SRCS = $(PKG_RTL) $(COMMON_RTL) $(WR_RTL) dv/unit/rd/tb_wr.sv
+tb_wr: TB_SRCS = $(PKG_RTL) $(COMMON_RTL) $(WR_RTL) dv/unit/rd/tb_wr.sv \
+                 $(addprefix dv/formal/,eu_fifo_sva.sv eu_rr_arb_sva.sv eu_wr_sva.sv)
 tb_wr:
 	@$(VERILATOR_TEST)
 

@@ -1,0 +1,38 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs of the FIFO, arbiter and engines
+# =============================================================================
+
+# Each proof is a task of one sby file, named <proof>:<file>:<task>
+FORMAL_PROOFS := fifo_flop:fifo:flop fifo_ram:fifo:ram arb_five:arb:five arb_four:arb:four \
+                 wr_shape:wr:shape wr_client:wr:client wr_split:wr:split wr_wdata:wr:wdata \
+                 wr_ack:wr:ack wr_flush:wr:flush rd_outstanding:rd:outstanding \
+                 rd_route:rd:route rd_flush:rd:flush job_once:job:prove
+
+FORMAL_NAMES   := $(foreach proof,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(proof))))
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_NAMES))
+
+.PHONY: formal formal-faults $(FORMAL_TARGETS)
+
+# Run the proofs in parallel with make -j, then fail on any result that is
+# not PROVED or BOUNDED
+formal:
+	@rm -f $(addsuffix /result,$(addprefix $(BUILD)/formal/,$(FORMAL_NAMES)))
+	@$(MAKE) --no-print-directory -k $(FORMAL_TARGETS) || true
+	@status=0; passed=0; \
+	for name in $(FORMAL_NAMES); do \
+	  result=$(BUILD)/formal/$$name/result; \
+	  if [ ! -f $$result ]; then echo "ERROR    $$name    no result"; status=1; \
+	  elif grep -qE '^(PROVED|BOUNDED) ' $$result; then passed=$$((passed + 1)); \
+	  else status=1; fi; \
+	done; \
+	echo "formal: $$passed of $(words $(FORMAL_NAMES)) proofs passed"; \
+	exit $$status
+
+$(FORMAL_TARGETS): formal-%:
+	@proof='$(filter $*:%,$(FORMAL_PROOFS))'; \
+	set -- $$(echo $$proof | tr ':' ' '); \
+	dv/formal/prove.sh $$1 dv/formal/$$2.sby $$3
+
+# Planted faults, one per property, each on a copy of the RTL (not in CI)
+formal-faults:
+	@dv/formal/plant.sh

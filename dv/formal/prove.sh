@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# =============================================================================
+# prove.sh : run one SymbiYosys task and print its result line
+# =============================================================================
+
+# Usage: prove.sh NAME SBY TASK [RTL_ROOT]
+# @RTL@ in the sby file stands for the RTL folder (rtl/ unless RTL_ROOT is
+# given, as for a planted fault) and @DV@ for dv/formal. The line printed is
+# name, engine, PROVED (unbounded) or BOUNDED with its depth, and seconds.
+# Anything else, including an undecided or unparsed result, is a failure.
+
+set -u
+
+name=$1
+sby_file=$2
+task=$3
+root=$(pwd)
+rtl=$(realpath "${4:-rtl}")
+out=${BUILD:-build}/formal/$name
+
+for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla; do
+  if ! command -v "$tool" >/dev/null; then
+    printf '%-8s %-14s %-16s %s\n' ERROR "$name" "-" "missing tool $tool"
+    exit 1
+  fi
+done
+
+rm -rf "$out"
+mkdir -p "$out"
+sed -e "s#@RTL@#$rtl#g" -e "s#@DV@#$root/dv/formal#g" "$sby_file" >"$out/proof.sby"
+
+start=$(date +%s)
+(cd "$out" && timeout 1200 sby -f proof.sby "$task" >sby.log 2>&1)
+seconds=$(($(date +%s) - start))
+
+status=$(awk '{ print $1 }' "$out/proof_$task/status" 2>/dev/null)
+mode=$(awk -v t="$task" '
+  /^\[/ { section = $0; next }
+  section == "[options]" && $1 ~ /^mode$|^[a-z_]+:$/ {
+    if ($1 == "mode") { print $2 } else if ($1 == t ":" && $2 == "mode") { print $3 }
+  }' "$out/proof.sby" | tail -1)
+depth=$(awk -v t="$task" '
+  /^\[/ { section = $0; next }
+  section == "[options]" {
+    if ($1 == "depth") { print $2 } else if ($1 == t ":" && $2 == "depth") { print $3 }
+  }' "$out/proof.sby" | tail -1)
+engine=$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned [A-Za-z]*$/\1/p' \
+  "$out/sby.log" | head -1)
+failed=$(sed -n 's/.*summary: *failed assertion \([^ ]*\).*/\1/p' "$out/sby.log" | head -3 |
+  tr '\n' ' ')
+
+case "$status:$mode" in
+  PASS:prove) result=PROVED depth=unbounded ;;
+  PASS:bmc) result=BOUNDED depth="depth ${depth:-?}" ;;
+  FAIL:*) result=FAILED depth="$failed" ;;
+  *) result=ERROR depth="status ${status:-none}, see $out/sby.log" ;;
+esac
+if [ "$result" = BOUNDED ] && [ "$depth" = "depth ?" ]; then
+  result=ERROR depth="no depth in $sby_file"
+fi
+
+printf '%-8s %-14s %-16s %-22s %5d s\n' "$result" "$name" "${engine:-none}" "$depth" "$seconds" |
+  tee "$out/result"
+[ "$result" = PROVED ] || [ "$result" = BOUNDED ]
