@@ -8,8 +8,10 @@
 // user that reads right behind its own write must forward the data itself.
 
 module eu_ram_1r1w #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 64
+    parameter int unsigned Width     = 32,
+    parameter int unsigned Depth     = 64,
+    // arrays of more bits than this go on macros
+    parameter int unsigned FlopLimit = 4096
 ) (
     input  logic                     clk_i,
     input  logic                     we_i,
@@ -22,7 +24,6 @@ module eu_ram_1r1w #(
 
   localparam int unsigned AddrWidth = $clog2(Depth);
   localparam int unsigned Bits = Width * Depth;
-  localparam int unsigned FlopLimit = 4096;
 
 `ifdef EU_ASAP7_MACROS
   localparam bit MacroBuild = 1'b1;
@@ -32,13 +33,15 @@ module eu_ram_1r1w #(
 
   // Macro tiling
   // The 128-deep register file costs far less per bit than two 64-deep ones.
-  localparam int unsigned MacroDepth = (Depth % 128 == 0) ? 128 : 64;
+  // A depth under 32 uses the first words of one 32-deep tile.
+  localparam int unsigned MacroDepth = (Depth % 128 == 0) ? 128 : (Depth % 64 == 0) ? 64 : 32;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
-  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned MacroWidth = (MacroDepth == 32) ? 46 : 64;
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned PadWidth = Columns * MacroWidth;
-  localparam int unsigned Rows = Depth / MacroDepth;
+  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned PadAddrWidth = (AddrWidth > MacroAddrWidth) ? AddrWidth : MacroAddrWidth;
 
   // ===========================================================================
   // Parameter checks
@@ -48,8 +51,9 @@ module eu_ram_1r1w #(
     $fatal(1, "eu_ram_1r1w: unsupported shape %0d x %0d", Depth, Width);
   end
 
-  if (MacroBuild && Bits > FlopLimit && Depth % MacroDepth != 0) begin : gen_bad_macro_depth
-    $fatal(1, "eu_ram_1r1w: depth %0d is not a multiple of the macro depth 64", Depth);
+  if (MacroBuild && Bits > FlopLimit && Depth > MacroDepth && Depth % MacroDepth != 0)
+  begin : gen_bad_macro_depth
+    $fatal(1, "eu_ram_1r1w: depth %0d is not a multiple of the macro depth 32", Depth);
   end
 
   if (MacroBuild && Bits > FlopLimit) begin : gen_macro
@@ -58,17 +62,21 @@ module eu_ram_1r1w #(
     // ASAP7 fakeregfile tiles
     // =========================================================================
 
-    logic [PadWidth-1:0] wdata_pad;
-    logic [PadWidth-1:0] row_rdata  [Rows];
-    logic [RowWidth-1:0] write_row;
-    logic [RowWidth-1:0] read_row;
-    logic [RowWidth-1:0] read_row_q;
+    logic [    PadWidth-1:0] wdata_pad;
+    logic [PadAddrWidth-1:0] waddr_pad;
+    logic [PadAddrWidth-1:0] raddr_pad;
+    logic [    PadWidth-1:0] row_rdata  [Rows];
+    logic [    RowWidth-1:0] write_row;
+    logic [    RowWidth-1:0] read_row;
+    logic [    RowWidth-1:0] read_row_q;
 
     assign wdata_pad = PadWidth'(wdata_i);
+    assign waddr_pad = PadAddrWidth'(waddr_i);
+    assign raddr_pad = PadAddrWidth'(raddr_i);
 
     if (Rows > 1) begin : gen_row_index
-      assign write_row = waddr_i[AddrWidth-1:MacroAddrWidth];
-      assign read_row  = raddr_i[AddrWidth-1:MacroAddrWidth];
+      assign write_row = waddr_pad[PadAddrWidth-1:MacroAddrWidth];
+      assign read_row  = raddr_pad[PadAddrWidth-1:MacroAddrWidth];
     end else begin : gen_single_row
       assign write_row = '0;
       assign read_row  = '0;
@@ -86,24 +94,36 @@ module eu_ram_1r1w #(
           fakeregfile_128x64 u_macro (
               .wclk     (clk_i),
               .wen_in   (write_enable),
-              .waddr_in (waddr_i[MacroAddrWidth-1:0]),
+              .waddr_in (waddr_pad[MacroAddrWidth-1:0]),
               .wdata_in (wdata_pad[column*MacroWidth+:MacroWidth]),
               .wmask_in ({MacroWidth{1'b1}}),
               .rclk     (clk_i),
               .ren_in   (read_enable),
-              .raddr_in (raddr_i[MacroAddrWidth-1:0]),
+              .raddr_in (raddr_pad[MacroAddrWidth-1:0]),
               .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth])
           );
-        end else begin : gen_d64
+        end else if (MacroDepth == 64) begin : gen_d64
           fakeregfile_64x64 u_macro (
               .wclk     (clk_i),
               .wen_in   (write_enable),
-              .waddr_in (waddr_i[MacroAddrWidth-1:0]),
+              .waddr_in (waddr_pad[MacroAddrWidth-1:0]),
               .wdata_in (wdata_pad[column*MacroWidth+:MacroWidth]),
               .wmask_in ({MacroWidth{1'b1}}),
               .rclk     (clk_i),
               .ren_in   (read_enable),
-              .raddr_in (raddr_i[MacroAddrWidth-1:0]),
+              .raddr_in (raddr_pad[MacroAddrWidth-1:0]),
+              .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth])
+          );
+        end else begin : gen_d32
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (write_enable),
+              .waddr_in (waddr_pad[MacroAddrWidth-1:0]),
+              .wdata_in (wdata_pad[column*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (read_enable),
+              .raddr_in (raddr_pad[MacroAddrWidth-1:0]),
               .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth])
           );
         end

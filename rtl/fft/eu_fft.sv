@@ -52,6 +52,7 @@ module eu_fft
 );
 
   localparam int unsigned TagSlots = 4;
+  localparam int unsigned SourceSatW = $clog2(LaneSatW + 1);
   localparam int unsigned SatSumW = $clog2(SatSources * LaneSatW + 1);
   localparam logic [DepthW-1:0] FillMax = '1;
 
@@ -235,27 +236,52 @@ module eu_fft
   // Saturation count
   // ===========================================================================
 
-  logic [SatSumW-1:0] sat_sum;
-  logic [SatSumW-1:0] sat_sum_q;
-  logic [SatCntW-1:0] sat_count_q;
-  logic [  SatCntW:0] sat_total;
-
+  // Three steps: count the flags of each source, add the sources, accumulate.
   // Stages past L-1 run on whatever reaches them and are not counted.
+
+  logic [SourceSatW-1:0] source_sat  [SatSources];
+  logic [SourceSatW-1:0] source_sat_q[SatSources];
+  logic [   SatSumW-1:0] sat_sum;
+  logic [   SatSumW-1:0] sat_sum_q;
+  logic [   SatCntW-1:0] sat_count_q;
+  logic [     SatCntW:0] sat_total;
+  logic                  sat_pending;
+
+  function automatic logic [SourceSatW-1:0] flag_count(input logic [LaneSatW-1:0] flags);
+    logic [SourceSatW-1:0] count;
+    count = '0;
+    for (int part = 0; part < LaneSatW; part++) begin
+      count += SourceSatW'(flags[part]);
+    end
+    return count;
+  endfunction
+
   always_comb begin
-    sat_sum = '0;
-    if (at_depth(fill_q, drain_q, DepthW'(WindowDepth))) begin
-      for (int part = 0; part < LaneSatW; part++) begin
-        sat_sum += SatSumW'(sat_flags[0][part]);
-      end
+    source_sat[0] = '0;
+    if (en && at_depth(fill_q, drain_q, DepthW'(WindowDepth))) begin
+      source_sat[0] = flag_count(sat_flags[0]);
     end
     for (int unsigned stage = 0; stage < FftStages; stage++) begin
-      if ((stage < 32'(cfg_i.fft_log2)) && at_depth(
+      source_sat[stage+1] = '0;
+      if (en && (stage < 32'(cfg_i.fft_log2)) && at_depth(
               fill_q, drain_q, DepthW'(stage_depth(stage))
           )) begin
-        for (int part = 0; part < LaneSatW; part++) begin
-          sat_sum += SatSumW'(sat_flags[stage+1][part]);
-        end
+        source_sat[stage+1] = flag_count(sat_flags[stage+1]);
       end
+    end
+  end
+
+  always_comb begin
+    sat_sum = '0;
+    for (int source = 0; source < SatSources; source++) begin
+      sat_sum += SatSumW'(source_sat_q[source]);
+    end
+  end
+
+  always_comb begin
+    sat_pending = (sat_sum_q != '0);
+    for (int source = 0; source < SatSources; source++) begin
+      sat_pending |= (source_sat_q[source] != '0);
     end
   end
 
@@ -263,14 +289,17 @@ module eu_fft
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sat_sum_q   <= '0;
-      sat_count_q <= '0;
+      source_sat_q <= '{default: '0};
+      sat_sum_q    <= '0;
+      sat_count_q  <= '0;
     end else if (job_start_i) begin
-      sat_sum_q   <= '0;
-      sat_count_q <= '0;
+      source_sat_q <= '{default: '0};
+      sat_sum_q    <= '0;
+      sat_count_q  <= '0;
     end else begin
-      sat_sum_q   <= en ? sat_sum : '0;
-      sat_count_q <= sat_total[SatCntW] ? '1 : sat_total[SatCntW-1:0];
+      source_sat_q <= source_sat;
+      sat_sum_q    <= sat_sum;
+      sat_count_q  <= sat_total[SatCntW] ? '1 : sat_total[SatCntW-1:0];
     end
   end
 
@@ -280,12 +309,13 @@ module eu_fft
   // Output
   // ===========================================================================
 
-  out_pair_t tap;
-  logic      tap_valid;
-  logic      skid_valid;
-  out_pair_t skid_pair;
-  logic      dcw_room;
-  logic      out_fire;
+  out_pair_t             tap;
+  logic      [TimeW-1:0] tap_k;
+  logic                  tap_valid;
+  logic                  skid_valid;
+  out_pair_t             skid_pair;
+  logic                  dcw_room;
+  logic                  out_fire;
 
   always_comb begin
     tap.x0 = stage_out0[FftStages-1];
@@ -298,8 +328,9 @@ module eu_fft
     end
   end
 
-  assign tap.k     = (time_q - TimeW'(out_depth)) & half_mask;
-  assign tap.last  = (tap.k == half_mask);
+  assign tap_k     = (time_q - TimeW'(out_depth)) & half_mask;
+  assign tap.k     = tap_k;
+  assign tap.last  = (tap_k == half_mask);
   assign tap_valid = at_depth(fill_q, drain_q, out_depth);
 
   eu_skid #(
@@ -384,7 +415,7 @@ module eu_fft
   assign unused_ack_err = dc_ack_err_i;
 
   assign busy_o = in_valid_q || end_seen_q || (fill_q != '0) || skid_valid || tag_valid ||
-                  (sat_sum_q != '0) || window_busy || dcw_busy;
+                  sat_pending || window_busy || dcw_busy;
 
   // ===========================================================================
   // Assertions
@@ -406,6 +437,7 @@ module eu_fft
   `EU_ASSERT(tag_slot_free, in_fire && (in_i.t == '0) |-> tag_ready)
   `EU_ASSERT(out_has_tag, skid_valid |-> tag_valid)
   `EU_ASSERT(drain_bounded, drain_q < out_depth)
+  `EU_ASSERT(sat_count_grows, !job_start_i |=> sat_count_q >= $past(sat_count_q))
   `EU_ASSERT(no_input_while_loading, in_valid_i |-> !window_busy)
   `EU_ASSERT(size_known, in_valid_i |-> 32'(cfg_i.fft_log2) inside {[FftLog2Min : FftLog2Max]})
   `EU_ASSERT_KNOWN(out_known, out_valid_o ? out_o : '0)

@@ -38,7 +38,9 @@ module eu_fft_commutator
     // =========================================================================
 
     // The pointer wraps one entry short because the RAM output register
-    // supplies the last step of the delay.
+    // supplies the last step of the delay. The RAM goes on a macro even below
+    // the wrapper's flop limit, because a register-file bit costs far less
+    // than a flop with its enable.
 
     localparam int unsigned AddrW = $clog2(Delay);
     localparam logic [AddrW-1:0] LastSlot = AddrW'(Delay - 2);
@@ -55,8 +57,9 @@ module eu_fft_commutator
     end
 
     eu_ram_1r1w #(
-        .Width(PairW),
-        .Depth(Delay)
+        .Width    (PairW),
+        .Depth    (Delay),
+        .FlopLimit(0)
     ) u_delay (
         .clk_i  (clk_i),
         .we_i   (en_i),

@@ -48,15 +48,20 @@ module eu_fft_dcw
   localparam int unsigned BufferAddrW = RegionW + 1;
   localparam int unsigned LineSlots = 4;
   localparam int unsigned OutstandW = 7;
-  localparam int unsigned PrefetchW = 2;
   localparam int unsigned ProductW = RangeW;
   localparam logic [3:0] ProductSteps = 4'(ProductW + 1);
   localparam logic [CountW-1:0] RegionFull = CountW'(RegionBeats);
   localparam logic [1:0] LastLane = 2'(BeatElems - 1);
+  localparam int unsigned HalfByteW = FftLog2Max + 2;
 
-  logic [WrBeatsW-1:0] half_beats;
+  logic [ WrBeatsW-1:0] half_beats;
+  logic [HalfByteW-1:0] half_bytes_q;
 
   assign half_beats = WrBeatsW'(1) << (fft_log2_i - 3);
+
+  always_ff @(posedge clk_i) begin
+    half_bytes_q <= HalfByteW'(2) << fft_log2_i;
+  end
 
   // ===========================================================================
   // Line address
@@ -65,6 +70,8 @@ module eu_fft_dcw
   // The base of the first line needs range_start * dc_range_stride, formed by
   // shift and add after job_start. Later lines step through the tile order.
 
+  logic [ StrideW-1:0] range_stride_q;
+  logic [ StrideW-1:0] chan_stride_q;
   logic [AxiAddrW-1:0] range_stride;
   logic [AxiAddrW-1:0] chan_stride;
   logic [AxiAddrW-1:0] product_q;
@@ -80,8 +87,15 @@ module eu_fft_dcw
   logic [AxiAddrW-1:0] line_addr_d;
   logic                line_start;
 
-  assign range_stride = AxiAddrW'(dc_range_stride_i);
-  assign chan_stride  = AxiAddrW'(dc_chan_stride_i);
+  // The strides are registered to keep the configuration ports off the
+  // address adders. The configuration holds through a job.
+  always_ff @(posedge clk_i) begin
+    range_stride_q <= dc_range_stride_i;
+    chan_stride_q  <= dc_chan_stride_i;
+  end
+
+  assign range_stride = AxiAddrW'(range_stride_q);
+  assign chan_stride  = AxiAddrW'(chan_stride_q);
   assign line_start   = take_i && (k_i == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -201,29 +215,23 @@ module eu_fft_dcw
   assign write_addr = lower_write ? {1'b0, write_ptr_q[0]} : {1'b1, write_ptr_q[1]};
 
   // ===========================================================================
-  // Buffer read and prefetch
+  // Buffer read
   // ===========================================================================
 
   // Half-lines are read in send order, D/8 beats from one region and then D/8
-  // from the other. Two prefetch entries cover the read latency.
+  // from the other. The RAM output register holds the next beat, because the
+  // RAM keeps its read word until the next read.
 
-  logic                 read_half_q;
-  logic [ WrBeatsW-1:0] read_beats_q;
-  logic [  RegionW-1:0] read_ptr_q       [2];
-  logic                 read;
-  logic                 read_pending_q;
-  logic [ AxiDataW-1:0] read_data;
-  logic [PrefetchW-1:0] prefetch_count_q;
-  logic [PrefetchW-1:0] prefetch_next;
-  logic [ AxiDataW-1:0] prefetch_q       [2];
-  logic                 prefetch_head_q;
-  logic                 prefetch_tail;
-  logic                 beat_fire;
+  logic                read_half_q;
+  logic [WrBeatsW-1:0] read_beats_q;
+  logic [ RegionW-1:0] read_ptr_q   [2];
+  logic                read;
+  logic [AxiDataW-1:0] read_data;
+  logic                held_q;
+  logic                beat_fire;
 
   assign beat_fire = beat_valid_o && beat_ready_i;
-  assign prefetch_next = prefetch_count_q + PrefetchW'(read_pending_q) - PrefetchW'(beat_fire);
-  assign read = (count_q[read_half_q] != '0) && (prefetch_next < PrefetchW'(2)) && !flush_i;
-  assign prefetch_tail = prefetch_head_q ^ prefetch_count_q[0];
+  assign read      = (count_q[read_half_q] != '0) && (!held_q || beat_fire) && !flush_i;
 
   eu_ram_1r1w #(
       .Width(AxiDataW),
@@ -240,25 +248,21 @@ module eu_fft_dcw
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      upper_pending_q  <= 1'b0;
-      count_q          <= '{default: '0};
-      write_ptr_q      <= '{default: '0};
-      read_ptr_q       <= '{default: '0};
-      read_half_q      <= 1'b0;
-      read_beats_q     <= '0;
-      read_pending_q   <= 1'b0;
-      prefetch_count_q <= '0;
-      prefetch_head_q  <= 1'b0;
+      upper_pending_q <= 1'b0;
+      count_q         <= '{default: '0};
+      write_ptr_q     <= '{default: '0};
+      read_ptr_q      <= '{default: '0};
+      read_half_q     <= 1'b0;
+      read_beats_q    <= '0;
+      held_q          <= 1'b0;
     end else if (flush_i) begin
-      upper_pending_q  <= 1'b0;
-      count_q          <= '{default: '0};
-      write_ptr_q      <= '{default: '0};
-      read_ptr_q       <= '{default: '0};
-      read_half_q      <= 1'b0;
-      read_beats_q     <= '0;
-      read_pending_q   <= 1'b0;
-      prefetch_count_q <= '0;
-      prefetch_head_q  <= 1'b0;
+      upper_pending_q <= 1'b0;
+      count_q         <= '{default: '0};
+      write_ptr_q     <= '{default: '0};
+      read_ptr_q      <= '{default: '0};
+      read_half_q     <= 1'b0;
+      read_beats_q    <= '0;
+      held_q          <= 1'b0;
     end else begin
       upper_pending_q <= lower_write;
       if (lower_write) begin
@@ -283,17 +287,12 @@ module eu_fft_dcw
           read_beats_q <= read_beats_q + 1'b1;
         end
       end
-      read_pending_q   <= read;
-      prefetch_count_q <= prefetch_next;
-      if (beat_fire) begin
-        prefetch_head_q <= !prefetch_head_q;
-      end
-    end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (read_pending_q) begin
-      prefetch_q[prefetch_tail] <= read_data;
+      if (read) begin
+        held_q <= 1'b1;
+      end else if (beat_fire) begin
+        held_q <= 1'b0;
+      end
     end
   end
 
@@ -317,11 +316,10 @@ module eu_fft_dcw
   assign sending = (send_q == SendLowerBeats) || (send_q == SendUpperBeats);
   assign cmd_valid_o = ((send_q == SendLowerCmd) && lines_valid) || (send_q == SendUpperCmd);
   assign cmd_fire = cmd_valid_o && cmd_ready_i;
-  assign cmd_o.addr   = (send_q == SendUpperCmd) ? lines_head + (AxiAddrW'(2) << fft_log2_i)
-                                                 : lines_head;
+  assign cmd_o.addr = (send_q == SendUpperCmd) ? lines_head + AxiAddrW'(half_bytes_q) : lines_head;
   assign cmd_o.beats = half_beats;
-  assign beat_valid_o = sending && (prefetch_count_q != '0);
-  assign beat_o.data = prefetch_q[prefetch_head_q];
+  assign beat_valid_o = sending && held_q;
+  assign beat_o.data = read_data;
   assign beat_o.strb = '1;
   assign beat_o.last = (send_beats_q == half_beats - 1'b1);
   assign lines_pop = beat_fire && beat_o.last && (send_q == SendUpperBeats);
@@ -351,8 +349,8 @@ module eu_fft_dcw
     end
   end
 
-  assign busy_o = (count_q[0] != '0) || (count_q[1] != '0) || upper_pending_q || read_pending_q ||
-                  (prefetch_count_q != '0) || lines_valid || (send_q != SendLowerCmd) ||
+  assign busy_o = (count_q[0] != '0) || (count_q[1] != '0) || upper_pending_q || held_q ||
+                  lines_valid || (send_q != SendLowerCmd) ||
                   (outstanding_q != '0);
 
   // ===========================================================================
@@ -371,7 +369,6 @@ module eu_fft_dcw
   `EU_ASSERT(one_write_per_cycle, !(lower_write && upper_pending_q))
   `EU_ASSERT(lower_behind_upper, count_q[0] <= count_q[1] + CountW'(upper_pending_q))
   `EU_ASSERT(upper_region_bounded, count_q[1] <= RegionFull)
-  `EU_ASSERT(prefetch_bounded, prefetch_count_q <= PrefetchW'(2))
   `EU_ASSERT(beat_in_order, beat_valid_o |-> send_beats_q < half_beats)
   `EU_ASSERT(ack_expected, ack_valid_i && !flush_i |-> outstanding_q != '0)
   `EU_ASSERT(outstanding_bounded, outstanding_q != '1)

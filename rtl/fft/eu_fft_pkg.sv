@@ -31,7 +31,7 @@ package eu_fft_pkg;
   localparam int unsigned PlainLatency = 1;
   localparam int unsigned MultLatency = 4;
   localparam int unsigned DepthW = 10;
-  localparam int unsigned RamDelayMinBits = 4097;
+  localparam int unsigned RamDelayMinBits = 512;  // commutators from this size use a RAM
 
   function automatic int unsigned stage_latency(input int unsigned stage);
     return (stage < PlainStages) ? PlainLatency : MultLatency;

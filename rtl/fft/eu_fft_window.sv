@@ -38,22 +38,22 @@ module eu_fft_window
     output logic busy_o
 );
 
-  localparam int unsigned TableDepth = MaxChirps / 2;
-  localparam int unsigned TableAddrW = $clog2(TableDepth);
   localparam int unsigned CoefPerBeat = AxiDataW / WindowW;
-  localparam int unsigned WordW = $clog2(CoefPerBeat);
-  localparam int unsigned PairW = TableAddrW - WordW;
-  localparam int unsigned PairBeats = 2;
-  localparam logic [RunElemW-1:0] RunElems = RunElemW'(BeatElems);
+  localparam int unsigned LaneW = $clog2(CoefPerBeat);
+  localparam int unsigned TableDepth = MaxChirps / 2 / CoefPerBeat;
+  localparam int unsigned TableAddrW = $clog2(TableDepth);
+  localparam int unsigned BeatW = TableAddrW + 1;
+  localparam int unsigned PointW = FftLog2Max - 1;
 
   // ===========================================================================
   // Table load
   // ===========================================================================
 
-  // Each table word holds w[a] in its low half and w[a + D/2] in its high half.
-  // The fetch alternates one beat from each half of the table, and every such
-  // pair of beats is stored as eight words. Only one pair is reserved at a time
-  // because the RAM has no write mask.
+  // The lower and upper halves of the window sit in two tables of one beat
+  // per word, read at the same address, so the two coefficients of a pair
+  // come from one read cycle. The window is fetched as one run of D/2
+  // elements and every beat is written on arrival, so every reservation is
+  // accepted at once and the whole window can be in flight.
 
   typedef enum logic [1:0] {
     LoadIdle,
@@ -61,50 +61,40 @@ module eu_fft_window
     LoadData
   } load_state_e;
 
-  load_state_e                state_q;
-  logic        [         1:0] reserved_q;
-  logic                       second_q;
-  logic                       store_q;
-  logic        [   WordW-1:0] word_q;
-  logic        [   PairW-1:0] pair_q;
-  logic        [   PairW-1:0] last_pair;
-  logic        [AxiDataW-1:0] lower_beat_q;
-  logic        [AxiDataW-1:0] upper_beat_q;
-  logic                       rsv_fire;
-  logic                       store_end;
-  logic                       done_q;
+  load_state_e                  state_q;
+  logic        [     BeatW-1:0] beat_q;
+  logic        [     BeatW-1:0] last_beat;
+  logic        [TableAddrW-1:0] half_mask;
+  logic                         upper_half;
+  logic                         store;
+  logic                         store_end;
+  logic                         done_q;
 
-  assign last_pair       = PairW'((1 << (fft_log2_i - 4)) - 1);
-  assign rsv_ready_o     = (state_q == LoadData) && (reserved_q < 2'(PairBeats)) && !flush_i;
-  assign rsv_fire        = rsv_valid_i && rsv_ready_o;
-  assign store_end       = store_q && (word_q == '1);
+  assign last_beat       = BeatW'((1 << (fft_log2_i - 3)) - 1);
+  assign half_mask       = TableAddrW'((1 << (fft_log2_i - 4)) - 1);
+  assign upper_half      = (beat_q > BeatW'(half_mask));
+  assign store           = data_valid_i && (state_q == LoadData) && !flush_i;
+  assign store_end       = store && (beat_q == last_beat);
+  assign rsv_ready_o     = (state_q == LoadData) && !flush_i;
 
   assign cmd_valid_o     = (state_q == LoadCmd);
   assign cmd_o.addr      = win_base_i;
-  assign cmd_o.run_elems = RunElems;
-  assign cmd_o.runs1     = 10'(PairBeats);
-  assign cmd_o.stride1   = StrideW'(1) << fft_log2_i;
-  assign cmd_o.runs2     = ChanCntW'(1) << (fft_log2_i - 4);
-  assign cmd_o.stride2   = StrideW'(BeatBytes);
+  assign cmd_o.run_elems = RunElemW'(1) << (fft_log2_i - 1);
+  assign cmd_o.runs1     = 10'd1;
+  assign cmd_o.stride1   = '0;
+  assign cmd_o.runs2     = ChanCntW'(1);
+  assign cmd_o.stride2   = '0;
   assign cmd_o.gather    = 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= LoadIdle;
-      reserved_q <= '0;
-      second_q   <= 1'b0;
-      store_q    <= 1'b0;
-      word_q     <= '0;
-      pair_q     <= '0;
-      done_q     <= 1'b0;
+      state_q <= LoadIdle;
+      beat_q  <= '0;
+      done_q  <= 1'b0;
     end else if (flush_i) begin
-      state_q    <= LoadIdle;
-      reserved_q <= '0;
-      second_q   <= 1'b0;
-      store_q    <= 1'b0;
-      word_q     <= '0;
-      pair_q     <= '0;
-      done_q     <= 1'b0;
+      state_q <= LoadIdle;
+      beat_q  <= '0;
+      done_q  <= 1'b0;
     end else begin
       done_q <= 1'b0;
 
@@ -120,38 +110,16 @@ module eu_fft_window
           end
         end
         default: begin
-          if (store_end && (pair_q == last_pair)) begin
+          if (store_end) begin
             state_q <= LoadIdle;
             done_q  <= 1'b1;
           end
         end
       endcase
 
-      reserved_q <= reserved_q + 2'(rsv_fire) - (store_end ? 2'(PairBeats) : 2'd0);
-
-      if (data_valid_i) begin
-        second_q <= !second_q;
-        store_q  <= second_q;
-      end else if (store_end) begin
-        store_q <= 1'b0;
+      if (store) begin
+        beat_q <= store_end ? '0 : beat_q + 1'b1;
       end
-
-      if (store_q) begin
-        word_q <= word_q + 1'b1;
-      end
-
-      if (store_end) begin
-        pair_q <= (pair_q == last_pair) ? '0 : pair_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (data_valid_i && !second_q) begin
-      lower_beat_q <= data_i.data;
-    end
-    if (data_valid_i && second_q) begin
-      upper_beat_q <= data_i.data;
     end
   end
 
@@ -162,36 +130,43 @@ module eu_fft_window
   // Table
   // ===========================================================================
 
-  logic [     TimeW-1:0] time_reversed;
-  logic [TableAddrW-1:0] read_addr;
-  logic [TableAddrW-1:0] table_addr;
-  logic [ 2*WindowW-1:0] store_word;
-  logic [ 2*WindowW-1:0] coefficients;
+  logic [  PointW-1:0] time_reversed;
+  logic [  PointW-1:0] point;
+  logic [   LaneW-1:0] lane_q;
+  logic [AxiDataW-1:0] table_word    [2];
 
-  // bitrev over L-1 bits is the 8-bit reversal shifted down
+  // Point m of the pair at time t is bitrev over L-1 bits, the reversal over
+  // all point bits shifted down.
   always_comb begin
-    for (int unsigned bit_index = 0; bit_index < TimeW; bit_index++) begin
-      time_reversed[bit_index] = time_i[TimeW-1-bit_index];
+    for (int unsigned bit_index = 0; bit_index < PointW; bit_index++) begin
+      time_reversed[bit_index] = time_i[PointW-1-bit_index];
     end
   end
 
-  assign read_addr = time_reversed >> (FftLog2W'(FftLog2Max) - fft_log2_i);
-  assign table_addr = store_q ? {pair_q, word_q} : read_addr;
-  assign store_word = {
-    upper_beat_q[word_q*WindowW+:WindowW], lower_beat_q[word_q*WindowW+:WindowW]
-  };
+  assign point = time_reversed >> (FftLog2W'(FftLog2Max) - fft_log2_i);
 
-  eu_ram_1rw #(
-      .Width(2 * WindowW),
-      .Depth(TableDepth)
-  ) u_table (
-      .clk_i  (clk_i),
-      .req_i  (store_q || en_i),
-      .we_i   (store_q),
-      .addr_i (table_addr),
-      .wdata_i(store_word),
-      .rdata_o(coefficients)
-  );
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      lane_q <= point[LaneW-1:0];
+    end
+  end
+
+  // The tables go on macros even at the wrapper's flop limit.
+  for (genvar half = 0; half < 2; half++) begin : gen_table
+    eu_ram_1r1w #(
+        .Width    (AxiDataW),
+        .Depth    (TableDepth),
+        .FlopLimit(0)
+    ) u_table (
+        .clk_i  (clk_i),
+        .we_i   (store && (upper_half == 1'(half))),
+        .waddr_i(TableAddrW'(beat_q) & half_mask),
+        .wdata_i(data_i.data),
+        .re_i   (en_i),
+        .raddr_i(point[PointW-1:LaneW]),
+        .rdata_o(table_word[half])
+    );
+  end
 
   // ===========================================================================
   // Multiply
@@ -211,8 +186,8 @@ module eu_fft_window
     end
   end
 
-  assign coefficient[0] = coefficients[WindowW-1:0];
-  assign coefficient[1] = coefficients[2*WindowW-1:WindowW];
+  assign coefficient[0] = table_word[0][lane_q*WindowW+:WindowW];
+  assign coefficient[1] = table_word[1][lane_q*WindowW+:WindowW];
 
   // The coefficient is unsigned and the product fits in 32 bits.
   for (genvar lane = 0; lane < 2; lane++) begin : gen_product
@@ -245,14 +220,20 @@ module eu_fft_window
   // ===========================================================================
 
   logic unused_data;
-  assign unused_data = ^{rsv_i, data_i.mask, data_i.last, data_i.err};
+  assign unused_data = ^{rsv_valid_i, rsv_i, data_i.mask, data_i.last, data_i.err};
+
+  if (TimeW > PointW) begin : gen_unused_time
+    logic unused_time;
+    assign unused_time = ^time_i[TimeW-1:PointW];
+  end
 
   `EU_ASSERT_STABLE_HS(cmd_stable, cmd_valid_o, cmd_ready_i || flush_i, cmd_o)
-  `EU_ASSERT(rsv_one_beat, rsv_fire |-> rsv_i.elems == RsvElemW'(BeatElems))
+  `EU_ASSERT(rsv_while_loading, rsv_valid_i && !flush_i |-> state_q == LoadData)
   `EU_ASSERT(data_full_beat, data_valid_i && !flush_i |-> data_i.mask == '1)
-  `EU_ASSERT(data_reserved, data_valid_i && !flush_i |-> state_q == LoadData && !store_q)
-  `EU_ASSERT(reserved_bounded, reserved_q <= 2'(PairBeats))
-  `EU_ASSERT(no_read_while_loading, en_i |-> !store_q)
+  `EU_ASSERT(data_while_loading, data_valid_i && !flush_i |-> state_q == LoadData)
+  `EU_ASSERT(data_last_at_end, store |-> data_i.last == (beat_q == last_beat))
+  `EU_ASSERT(beat_bounded, beat_q <= last_beat || state_q != LoadData)
+  `EU_ASSERT(no_read_while_loading, en_i |-> state_q == LoadIdle)
   `EU_ASSERT(size_known, busy_o |-> 32'(fft_log2_i) inside {[FftLog2Min : FftLog2Max]})
 
 endmodule

@@ -25,6 +25,9 @@ module tb_fft;
 
   localparam int MaxPoints = 512;
   localparam int Timeout = 2_000_000;
+  // window load at D = 512 with every read taking 200 cycles
+  localparam int LoadLatency = 200;
+  localparam int LoadBound = 600;
 
   typedef int unsigned samples_t[MaxPoints];
 
@@ -128,7 +131,9 @@ module tb_fft;
   int          in_gap_pct;
   int          out_stall_pct;
   int          dc_stall_pct;
+  int          rd_latency_min;
   int          rd_latency_max;
+  int          load_cycles;
   int unsigned window_table    [MaxPoints];
   line_t       in_lines        [        $];
   line_t       out_lines       [        $];
@@ -241,7 +246,7 @@ module tb_fft;
 
       if (win_rsv_valid && win_rsv_ready) begin
         automatic burst_t burst = rsv_queue.pop_front();
-        burst.due = cycle + longint'($urandom_range(rd_latency_max, 2));
+        burst.due = cycle + longint'($urandom_range(rd_latency_max, rd_latency_min));
         flight_queue.push_back(burst);
       end
       // a held reservation stays until accepted, a new one comes after a random wait
@@ -559,7 +564,11 @@ module tb_fft;
     win_start <= 1'b1;
     @(posedge clk);
     win_start <= 1'b0;
-    for (int waited = 0; !win_done && waited < Timeout; waited++) @(posedge clk);
+    load_cycles = 1;
+    for (int waited = 0; !win_done && waited < Timeout; waited++) begin
+      @(posedge clk);
+      load_cycles++;
+    end
     @(posedge clk);
     if (win_done_pulses != 1) fail($sformatf("%0d win_done pulses", win_done_pulses));
 
@@ -609,6 +618,7 @@ module tb_fft;
     in_gap_pct     = $urandom_range(30);
     out_stall_pct  = $urandom_range(60);
     dc_stall_pct   = $urandom_range(60);
+    rd_latency_min = 2;
     rd_latency_max = $urandom_range(40, 2);
   endtask
 
@@ -624,6 +634,7 @@ module tb_fft;
     in_gap_pct     = 0;
     out_stall_pct  = 0;
     dc_stall_pct   = 0;
+    rd_latency_min = 2;
     rd_latency_max = 8;
     clear_traffic();
     cfg       = '0;
@@ -646,6 +657,21 @@ module tb_fft;
       random_stalls();
       run_job(log2, 0, 1, $urandom_range(900), $urandom_range(count / 2, 1), 2, -1);
     end
+
+    // window load with a fixed 200-cycle read latency, every size
+    in_gap_pct     = 0;
+    out_stall_pct  = 0;
+    dc_stall_pct   = 0;
+    rd_latency_min = LoadLatency;
+    rd_latency_max = LoadLatency;
+    for (int log2 = FftLog2Max; log2 >= FftLog2Min; log2--) begin
+      run_job(log2, (1 << log2) - 1, 1, 200, 3, 1, -1);
+      $display("window load D=%0d: %0d cycles at %0d cycles of read latency", 1 << log2,
+               load_cycles, LoadLatency);
+      if (log2 == 9 && load_cycles > LoadBound)
+        fail($sformatf("window load of %0d cycles at D=512, bound %0d", load_cycles, LoadBound));
+    end
+    rd_latency_min = 2;
 
     // back to back at full rate
     in_gap_pct = 0;
@@ -686,7 +712,8 @@ module tb_fft;
 
     // flush while the window table loads
     cfg.fft_log2 <= 4'd9;
-    rd_latency_max  = 40;
+    rd_latency_min  = 100;
+    rd_latency_max  = 150;
     win_done_pulses = 0;
     job_start <= 1'b1;
     @(posedge clk);
@@ -704,6 +731,7 @@ module tb_fft;
     flush <= 1'b0;
     @(posedge clk);
     if (win_done_pulses != 0) fail("win_done after a flushed load");
+    rd_latency_min = 2;
     run_job(8, 'h0aa, 2, 0, 18, 1, -1);
 
     $display("%0d output, %0d Doppler-cube and %0d job checks, %0d errors", out_checks, dc_checks,
