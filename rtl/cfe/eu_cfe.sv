@@ -23,7 +23,7 @@ module eu_cfe
 
   localparam int unsigned EntryW = GroupW + 1;
   localparam int unsigned IndexW = $clog2(ListMax);
-  localparam int unsigned PosW = 11;  // segment position, up to 1024 + 144
+  localparam int unsigned PosW = $clog2(MaxRange + 2 * (RefMax + GuardMax) + 1);
   localparam int unsigned SideSumW = PowerW + $clog2(RefMax);
   localparam int unsigned DelayDepth = RefMax;
   localparam int unsigned DelayAddrW = $clog2(DelayDepth);
@@ -84,7 +84,7 @@ module eu_cfe
     prm_d.group_log2 = (pass_cfg.mode == MODE_SUM) ? pass_cfg.group_log2 : 2'd0;
     prm_d.rank = pass_cfg.rank;
     prm_d.edge_rank = pass_cfg.edge_rank;
-    prm_d.list_len = {pass_cfg.ref_cells, 1'b0} >> prm_d.group_log2;
+    prm_d.list_len = (IndexW + 1)'({pass_cfg.ref_cells, 1'b0} >> prm_d.group_log2);
 
     ref_cells = PosW'(pass_cfg.ref_cells);
     guard = PosW'(pass_cfg.guard);
@@ -282,7 +282,7 @@ module eu_cfe
   logic [IndexW-1:0] pairs;
   logic [IndexW-1:0] pair_q;
   logic [IndexW-1:0] pair;
-  logic [IndexW-1:0] slot;
+  logic [IndexW-2:0] slot_pair;
 
   assign use_lag = (b_q.side != SIDE_LEAD);
   assign use_lead = (b_q.side != SIDE_LAG);
@@ -303,7 +303,7 @@ module eu_cfe
   assign seg_last = seg_base + IndexW'(prm_q.list_len - 1'b1);
   assign pairs = IndexW'(prm_q.list_len >> 1);
   assign pair = (b_pos_q == '0) ? '0 : pair_q;
-  assign slot = seg_base + {pair[IndexW-2:0], 1'b0};
+  assign slot_pair = seg_base[IndexW-1:1] + pair[IndexW-2:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,9 +329,10 @@ module eu_cfe
   logic               c_line_last_q;
   side_e              c_side_q;
   cut_t               c_tap_q;
+  logic  [       2:0] c_phase_q;
   logic  [IndexW-1:0] c_base_q;
   logic  [IndexW-1:0] c_last_q;
-  logic  [IndexW-1:0] c_slot_q;
+  logic  [IndexW-2:0] c_pair_q;
   logic  [EntryW-1:0] c_enter_lag_q;
   logic  [EntryW-1:0] c_enter_lead_q;
   logic  [EntryW-1:0] c_leave_lag_q;
@@ -344,9 +345,10 @@ module eu_cfe
       c_line_last_q  <= b_q.seg_last && b_q.line_last;
       c_side_q       <= b_q.side;
       c_tap_q        <= tap_cut;
+      c_phase_q      <= phase;
       c_base_q       <= seg_base;
       c_last_q       <= seg_last;
-      c_slot_q       <= slot;
+      c_pair_q       <= slot_pair;
       c_enter_lag_q  <= enter_lag;
       c_enter_lead_q <= enter_lead;
       c_leave_lag_q  <= leave_lag;
@@ -356,22 +358,36 @@ module eu_cfe
 
   logic                           c_step;
   logic [ListMax-1:0][EntryW-1:0] list_value;
+  logic [ListMax-1:0]             list_filled;
   logic [ListMax-1:0][IndexW-1:0] list_rank;
+  logic [ListMax-1:0]             list_staying;
+  logic [ListMax-1:0][IndexW-1:0] list_stay_rank;
+  logic [ IndexW-1:0]             leave_lag_rank;
+  logic [ IndexW-1:0]             leave_lead_rank;
+  logic [   IndexW:0]             enter_lag_rank;
+  logic [   IndexW:0]             enter_lead_rank;
 
   assign c_step = c_valid_q && !flush_i;
 
   eu_cfe_list u_list (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .update_i    (c_step && prm_q.ordered),
-      .refill_i    (c_first_q),
-      .base_i      (c_base_q),
-      .last_i      (c_last_q),
-      .slot_i      (c_slot_q),
-      .enter_lag_i (c_enter_lag_q),
-      .enter_lead_i(c_enter_lead_q),
-      .value_o     (list_value),
-      .rank_o      (list_rank)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .update_i         (c_step && prm_q.ordered),
+      .refill_i         (c_first_q),
+      .base_i           (c_base_q),
+      .last_i           (c_last_q),
+      .pair_i           (c_pair_q),
+      .enter_lag_i      (c_enter_lag_q),
+      .enter_lead_i     (c_enter_lead_q),
+      .value_o          (list_value),
+      .filled_o         (list_filled),
+      .rank_o           (list_rank),
+      .staying_o        (list_staying),
+      .stay_rank_o      (list_stay_rank),
+      .leave_lag_rank_o (leave_lag_rank),
+      .leave_lead_rank_o(leave_lead_rank),
+      .enter_lag_rank_o (enter_lag_rank),
+      .enter_lead_rank_o(enter_lead_rank)
   );
 
   // Side sums of single cells, used by CA, GO and SO. Empty taps count as 0.
@@ -395,13 +411,11 @@ module eu_cfe
     end
   end
 
-  // Ranks summed for the CUT: rank k alone for OS, the k lowest for CM and SUM
-  logic [IndexW:0] rank_end;
-  logic [IndexW:0] rank_start;
+  // Ranks below base + k are censored in; OS takes rank base + k - 1 alone
+  logic [IndexW:0] rank_bound;
 
-  assign rank_end   = {1'b0, c_base_q} + ((c_side_q == SIDE_BOTH) ? prm_q.rank[IndexW:0]
-                                                                   : {1'b0, prm_q.edge_rank});
-  assign rank_start = (prm_q.mode == MODE_OS) ? rank_end - 1'b1 : {1'b0, c_base_q};
+  assign rank_bound = {1'b0, c_base_q} + ((c_side_q == SIDE_BOTH) ? prm_q.rank[IndexW:0]
+                                                                   : (IndexW + 1)'(prm_q.edge_rank));
 
   // ===========================================================================
   // Stage D: CUT with its list and side sums
@@ -411,16 +425,14 @@ module eu_cfe
   logic             d_line_last_q;
   side_e            d_side_q;
   cut_t             d_tap_q;
-  logic  [IndexW:0] d_rank_start_q;
-  logic  [IndexW:0] d_rank_end_q;
+  logic  [IndexW:0] d_os_rank_q;
 
   always_ff @(posedge clk_i) begin
     if (c_step && c_cut_q) begin
-      d_line_last_q  <= c_line_last_q;
-      d_side_q       <= c_side_q;
-      d_tap_q        <= c_tap_q;
-      d_rank_start_q <= rank_start;
-      d_rank_end_q   <= rank_end;
+      d_line_last_q <= c_line_last_q;
+      d_side_q      <= c_side_q;
+      d_tap_q       <= c_tap_q;
+      d_os_rank_q   <= rank_bound - 1'b1;
     end
   end
 
@@ -452,16 +464,32 @@ module eu_cfe
   logic [ZW-1:0] rank_sum;
 
   eu_cfe_rank u_rank (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .flush_i  (flush_i),
-      .valid_i  (d_valid_q && prm_q.ordered),
-      .value_i  (list_value),
-      .rank_i   (list_rank),
-      .rank_lo_i(d_rank_start_q),
-      .rank_hi_i(d_rank_end_q),
-      .valid_o  (rank_valid),
-      .sum_o    (rank_sum)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .single_i         (prm_q.mode == MODE_OS),
+      .step_i           (c_step && prm_q.ordered),
+      .refill_i         (c_first_q),
+      .phase_i          (c_phase_q),
+      .base_i           (c_base_q),
+      .bound_i          (rank_bound),
+      .staying_i        (list_staying),
+      .stay_rank_i      (list_stay_rank),
+      .leave_lag_rank_i (leave_lag_rank),
+      .leave_lead_rank_i(leave_lead_rank),
+      .enter_lag_rank_i (enter_lag_rank),
+      .enter_lead_rank_i(enter_lead_rank),
+      .enter_lag_i      (c_enter_lag_q),
+      .enter_lead_i     (c_enter_lead_q),
+      .leave_lag_i      (c_leave_lag_q),
+      .leave_lead_i     (c_leave_lead_q),
+      .valid_i          (d_valid_q && prm_q.ordered),
+      .os_rank_i        (d_os_rank_q),
+      .value_i          (list_value),
+      .filled_i         (list_filled),
+      .rank_i           (list_rank),
+      .valid_o          (rank_valid),
+      .sum_o            (rank_sum)
   );
 
   logic     t1_valid_q;
@@ -583,6 +611,22 @@ module eu_cfe
 `else
   side_e seg_side_q;
 
+  // The censored sums take the leaving group sums from the taps, so the
+  // slots they overwrite must hold exactly those values
+  logic  leave_matches_slots;
+
+  always_comb begin
+    if (c_first_q) begin
+      leave_matches_slots = (c_leave_lag_q == EmptyEntry) && (c_leave_lead_q == EmptyEntry);
+    end else begin
+      leave_matches_slots = (list_filled[{c_pair_q, 1'b0}] ? list_value[{c_pair_q, 1'b0}]
+                                                           : EmptyEntry) == c_leave_lag_q;
+      leave_matches_slots = leave_matches_slots
+                          && ((list_filled[{c_pair_q, 1'b1}] ? list_value[{c_pair_q, 1'b1}]
+                                                             : EmptyEntry) == c_leave_lead_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
       seg_side_q <= in_i.side;
@@ -605,6 +649,7 @@ module eu_cfe
   `EU_ASSERT(no_pop_without_pending, out_pop |-> (pending_q != '0))
   `EU_ASSERT(fifo_never_full_on_push, t2_valid_q && !flush_i |-> fifo_in_ready)
   `EU_ASSERT(group_sum_in_range, a_valid_q |-> !sum_wide[GroupW])
+  `EU_ASSERT(leave_taps_match_slots, c_step && prm_q.ordered |-> leave_matches_slots)
   `EU_ASSERT(rank_aligned, !flush_i |-> (rank_valid == (t2_valid_q && prm_q.ordered)))
 
 endmodule

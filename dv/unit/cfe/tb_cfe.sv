@@ -398,12 +398,12 @@ module tb_cfe;
     c.mode     = cfar_mode_e'($urandom_range(0, 5));
     group_log2 = int'($urandom_range(0, 3));
     do begin
-      p = ($urandom_range(3) == 0) ? int'($urandom_range(2, 64)) : int'($urandom_range(2, 16));
+      p = ($urandom_range(3) == 0) ? int'($urandom_range(2, RefMax)) : int'($urandom_range(2, 16));
       if (c.mode == MODE_SUM) begin
         p = ((p + (1 << group_log2) - 1) >> group_log2) << group_log2;
       end
-      g = int'($urandom_range(0, 8));
-    end while (p + g > max_window || p > 64);
+      g = int'($urandom_range(0, GuardMax));
+    end while (p + g > max_window || p > RefMax);
     c.ref_cells  = RefW'(p);
     c.guard      = GuardW'(g);
     c.group_log2 = 2'(group_log2);
@@ -591,7 +591,7 @@ module tb_cfe;
     if (!range) begin
       length = 32;
       while (length < 2 * (ref_cells + guard) + 1) length *= 2;
-      if ($urandom_range(3) == 0 && length < 512) length *= 2;
+      if ($urandom_range(3) == 0 && length < MaxChirps) length *= 2;
     end else begin
       int w2;
       w2 = 2 * (ref_cells + guard) + 1;

@@ -17,3 +17,12 @@ tb_cfe_macros: TB_DEFINES = +define+EU_ASAP7_MACROS
 tb_cfe_macros: TB_ARGS    = +jobs=40
 tb_cfe_macros:
 	@$(VERILATOR_TEST)
+
+# Reduced layout build: RefMax of 16 and a 64-point line
+TESTS += tb_cfe_reduced
+
+tb_cfe_reduced: TB_TOP     = tb_cfe
+tb_cfe_reduced: TB_SRCS    = $(PKG_RTL) $(COMMON_RTL) $(CFE_RTL) dv/unit/cfe/tb_cfe.sv
+tb_cfe_reduced: TB_DEFINES = +define+EU_REDUCED
+tb_cfe_reduced:
+	@$(VERILATOR_TEST)
