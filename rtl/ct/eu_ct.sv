@@ -621,7 +621,14 @@ module eu_ct
 
   `EU_ASSERT_STABLE_HS(cmd_stable, cmd_valid_o, cmd_ready_i || flush_i, cmd_o)
   `EU_ASSERT_STABLE_HS(out_stable, out_valid_o, out_ready_i || flush_i, out_o)
-  `EU_ASSERT_STABLE_HS(rsv_stable, rsv_valid_i, rsv_ready_o || flush_i, rsv_i)
+
+  // eu_rd withdraws a waiting reservation in the first cycle of a flush,
+  // which is legal because none is accepted while flush is high
+  `EU_ASSERT(rsv_stable,
+             rsv_valid_i && !rsv_ready_o && !flush_i |=> flush_i || (rsv_valid_i && $stable(rsv_i)))
+  `EU_ASSERT(rsv_none_in_flush, flush_i |-> !rsv_ready_o)
+  `EU_ASSERT(flush_leaves_idle,
+             flush_i |=> !busy_o && !cmd_valid_o && !out_valid_o && (free_q == CreditW'(Slots)))
   `EU_ASSERT_KNOWN(cmd_valid_known, cmd_valid_o)
   `EU_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `EU_ASSERT_KNOWN(rsv_ready_known, rsv_ready_o)

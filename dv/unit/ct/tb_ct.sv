@@ -19,6 +19,7 @@ module tb_ct;
   logic     cmd_ready;
   rd_cmd_t  cmd;
   logic     rsv_valid;
+  logic     rsv_offered;
   logic     rsv_ready;
   rd_rsv_t  rsv;
   logic     data_valid;
@@ -31,6 +32,16 @@ module tb_ct;
   initial clk_i = 1'b0;
   always #1 clk_i = !clk_i;
 
+  // Cycle limits of one wait and of the whole test
+  localparam longint unsigned WaitCycles = 100_000;
+  localparam int unsigned WatchdogCycles = 3_000_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk_i);
+    $display("TEST FAILED: watchdog, no end in %0d cycles", WatchdogCycles);
+    $finish;
+  end
+
   eu_ct dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -40,7 +51,7 @@ module tb_ct;
       .cmd_valid_o (cmd_valid),
       .cmd_ready_i (cmd_ready),
       .cmd_o       (cmd),
-      .rsv_valid_i (rsv_valid),
+      .rsv_valid_i (rsv_offered),
       .rsv_ready_o (rsv_ready),
       .rsv_i       (rsv),
       .data_valid_i(data_valid),
@@ -111,6 +122,10 @@ module tb_ct;
   int unsigned                cmds_seen;
   bit                         raw_ready;
   bit                         rsv_offer;
+
+  // A waiting reservation is withdrawn in the first cycle of a flush, as the
+  // read engine does
+  assign rsv_offered = rsv_valid && !flush;
 
   function automatic void split_run(input logic [AxiAddrW-1:0] start_addr, input int unsigned elems,
                                     input bit cmd_last);
@@ -396,7 +411,8 @@ module tb_ct;
     KIND_CLEAN,
     KIND_RATE,
     KIND_RESET,
-    KIND_FLUSH
+    KIND_FLUSH,
+    KIND_FLUSH_HELD
   } kind_e;
 
   typedef struct {
@@ -512,12 +528,33 @@ module tb_ct;
 
   // Ends a job in mid-traffic by a reset or a flush
   task automatic interrupt_job(input job_t job);
-    int unsigned delay;
-    while (pairs_out == 0) begin
+    int unsigned     delay;
+    longint unsigned started;
+    started = cycle;
+    while (pairs_out == 0 && cycle - started < WaitCycles) begin
       @(posedge clk_i);
+    end
+    if (pairs_out == 0) begin
+      $display("ERROR: %s sent no output in %0d cycles", job.name, WaitCycles);
+      errors++;
     end
     delay = $urandom_range(2000);
     repeat (delay) @(posedge clk_i);
+
+    // Flush while a reservation waits for slots and reads are outstanding
+    if (job.kind == KIND_FLUSH_HELD) begin
+      started = cycle;
+      do begin
+        @(negedge clk_i);
+      end while (!(rsv_valid && !rsv_ready && outstanding_q.size() > 0) &&
+                 cycle - started < WaitCycles);
+      checks++;
+      if (!(rsv_valid && !rsv_ready && outstanding_q.size() > 0)) begin
+        $display("ERROR: %s had no reservation waiting in %0d cycles", job.name, WaitCycles);
+        errors++;
+      end
+      @(posedge clk_i);
+    end
     checks++;
     if (expected_q.size() == 0) begin
       $display("ERROR: %s was not in mid-traffic when interrupted", job.name);
@@ -531,7 +568,8 @@ module tb_ct;
       flush <= 1'b1;
       @(posedge clk_i);
       @(posedge clk_i);
-      while (busy) begin
+      started = cycle;
+      while (busy && cycle - started < WaitCycles) begin
         @(posedge clk_i);
       end
     end
@@ -590,6 +628,8 @@ module tb_ct;
     add_job("after_flush", KIND_CLEAN, 9, 2, 64, 30, 100, 120, 200);
     add_job("flush_d32", KIND_FLUSH, 5, 8, 700, 50, 50, 1, 100);
     add_job("after_flush_d32", KIND_CLEAN, 5, 8, 700, 50, 100, 1, 100);
+    add_job("flush_held_d512", KIND_FLUSH_HELD, 9, 2, 644, 11, 100, 120, 200);
+    add_job("after_flush_held_d512", KIND_CLEAN, 9, 2, 644, 11, 100, 120, 200);
 
     // Throughput, 256 bins, 128 chirps, 16 channels, aligned and unaligned
     if (!$test$plusargs("no_rate")) begin
@@ -602,11 +642,11 @@ module tb_ct;
     repeat (2) @(posedge clk_i);
 
     foreach (plan[index]) begin
-      if (index == 0 || !(plan[index-1].kind inside {KIND_RESET, KIND_FLUSH})) begin
+      if (index == 0 || plan[index-1].kind inside {KIND_CLEAN, KIND_RATE}) begin
         @(posedge clk_i);
       end
       start_job(plan[index]);
-      if (plan[index].kind == KIND_RESET || plan[index].kind == KIND_FLUSH) begin
+      if (plan[index].kind inside {KIND_RESET, KIND_FLUSH, KIND_FLUSH_HELD}) begin
         interrupt_job(plan[index]);
       end else begin
         finish_job(plan[index]);
