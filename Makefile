@@ -24,17 +24,23 @@ export BUILD
 PKG_RTL    := rtl/eu_pkg.sv
 COMMON_RTL := $(sort $(wildcard rtl/common/*.sv))
 
+TB_BUILD_JOBS ?= 4
+
 TB_FLAGS := --binary --assert --timing -Wall --timescale 1ns/1ps \
-            --x-initial unique --x-assign unique --threads 1 --build-jobs 4 \
+            --x-initial unique --x-assign unique --threads 1 --build-jobs $(TB_BUILD_JOBS) \
             -CFLAGS -O2 -Irtl/common $(WAIVERS)
 
 TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Tests are built with line, branch and cover-point coverage, which make
+# coverage merges (dv/coverage/coverage.mk). COVERAGE=0 builds without it.
+COVERAGE ?= 1
+
 # A test rule sets TB_TOP and TB_SRCS, and optionally TB_DEFINES, TB_INCLUDES
 # and TB_ARGS (no single quotes), then runs $(VERILATOR_TEST) as its recipe.
-VERILATOR_TEST = scripts/run_test.sh $@ sh -c '$(VERILATOR) $(TB_FLAGS) $(TB_INCLUDES) \
-  $(TB_DEFINES) --top-module $(TB_TOP) -Mdir $(BUILD)/$@/obj -o sim $(TB_SRCS) \
-  && $(BUILD)/$@/obj/sim $(TB_RUN_FLAGS) $(TB_ARGS)'
+VERILATOR_TEST = scripts/run_test.sh $@ sh -c '$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) $(TB_INCLUDES) \
+  $(TB_DEFINES) --top-module $(TB_TOP) -Mdir $(BUILD)/$@/obj -o sim $(TB_SRCS) $(COV_SRCS) \
+  && $(BUILD)/$@/obj/sim $(TB_RUN_FLAGS) $(COV_RUN) $(TB_ARGS)'
 
 TESTS :=
 

@@ -18,7 +18,7 @@ log=$dir/test.log
 known=dv/known_failures.txt
 
 mkdir -p "$dir"
-rm -f "$dir/result"
+rm -f "$dir/result" "$dir/coverage.dat"
 
 # Verilator starts its own make, which must not join this one's jobserver
 unset MAKEFLAGS MFLAGS MAKELEVEL

@@ -19,6 +19,15 @@ module tb_job;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // Cycle watchdog, which bounds every wait of the test
+  localparam int unsigned WatchdogCycles = 2_000_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("TEST FAILED: watchdog, no end in %0d cycles", WatchdogCycles);
+    $finish;
+  end
+
   int                       errors;
   int                       checks;
   longint                   cycle;

@@ -209,6 +209,15 @@ module tb_pkdet;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // Cycle watchdog, which bounds every wait of the test
+  localparam int unsigned WatchdogCycles = 2_000_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("TEST FAILED: watchdog, no end in %0d cycles", WatchdogCycles);
+    $finish;
+  end
+
   cfg_t                     cfg;
   logic                     job_start;
   logic                     start;

@@ -1,0 +1,34 @@
+# =============================================================================
+# coverage.mk : coverage build flags and the coverage check
+# =============================================================================
+
+# Every Verilator test writes $(BUILD)/<test>/coverage.dat when built with
+# COVERAGE=1, the default. make coverage merges the data that make test left
+# and fails if any test's data is missing or older than the sources.
+
+COV_DIR  := $(BUILD)/coverage
+COV_SV   := $(sort $(wildcard dv/coverage/*.sv))
+COV_UNIT := dv/coverage/eu_fifo_cov.sv dv/coverage/eu_det_cov.sv dv/coverage/eu_ring_cov.sv
+
+ifeq ($(COVERAGE),1)
+COV_FLAGS    := --coverage-line --coverage-user -Wno-UNOPTFLAT dv/coverage/coverage.vlt
+COV_TOP_SRCS := $(COV_SV)
+# The job's configuration, error and abort points count only where the whole
+# block runs the job, so the unit tests leave them out
+COV_SRCS     := $(COV_UNIT)
+COV_RUN       = +verilator+coverage+file+$(BUILD)/$@/coverage.dat
+endif
+
+# The top-level build follows the switch and the cover points
+COV_STAMP := $(VERIF_DIR)/coverage.flag
+$(shell mkdir -p $(VERIF_DIR) && (echo $(COVERAGE) | cmp -s - $(COV_STAMP) || echo $(COVERAGE) > $(COV_STAMP)))
+
+$(VERIF_OBJ)/Vtb_top: $(COV_STAMP) $(COV_SV) dv/coverage/coverage.vlt
+
+# Tests run by Verilator, which are the tests that leave coverage data
+COV_TESTS = $(filter-out stats_% model_selftest,$(TESTS))
+
+.PHONY: coverage
+
+coverage:
+	@python3 dv/coverage/cov_report.py --build $(BUILD) --out $(COV_DIR) $(COV_TESTS)
