@@ -3,7 +3,7 @@
 # =============================================================================
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_JOBS  ?= 8
+MUTANT_JOBS  ?= $(shell nproc)
 MUTANT_IDS   := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" { print $$1 }' $(MUTANT_TABLE))
 MUTANT_TESTS := $(sort $(shell awk -F'\t' '!/^\#/ && $$1 != "id" { print $$7 }' $(MUTANT_TABLE)))
 MUTANT_PROOFS := $(shell awk -F'\t' '!/^\#/ && $$2 == "equivalent" { print $$1 }' dv/mutants/waivers.tsv)
@@ -12,9 +12,10 @@ MUTANT_PROOFS := $(shell awk -F'\t' '!/^\#/ && $$2 == "equivalent" { print $$1 }
         $(addprefix mutant-proof-,$(MUTANT_PROOFS))
 
 # Each test also runs once unmutated, so a kill counts only against a passing
-# test, and every survivor called equivalent is proved again
+# test, and every survivor called equivalent is proved again. The work folder
+# starts empty, so no result of an earlier run is counted.
 mutants:
-	@rm -f $(BUILD)/mutants/results.tsv
+	@rm -rf $(BUILD)/mutants
 	@$(MAKE) --no-print-directory -k -j$(MUTANT_JOBS) \
 	  $(addprefix mutant-proof-,$(MUTANT_PROOFS)) $(addprefix mutant-base-,$(MUTANT_TESTS)) \
 	  $(addprefix mutant-,$(MUTANT_IDS)) || true

@@ -7,12 +7,13 @@
 # dv/mutants/equiv/ID.sby proves a miter of the original and the mutated
 # module, ID.eqy runs eqy and ID.ys the Yosys equiv passes, with gold from rtl/
 # and gate from the mutated copy. @ROOT@ stands for the repository and @GATE@
-# for the copy.
+# for the copy. A proof that runs past its wall-clock limit is an ERROR.
 
 set -u
 
 id=$1
 root=$(pwd)
+limit=${MUTANT_PROOF_LIMIT:-1200}
 out=${BUILD:-build}/mutants/$id-proof
 gate=$root/$out/tree
 
@@ -36,14 +37,14 @@ for kind in sby eqy ys; do
   status=ERROR
   case $kind in
     sby)
-      (cd "$out" && sby -f "$id.sby" >sby.log 2>&1)
+      (cd "$out" && timeout "$limit" sby -f "$id.sby" >sby.log 2>&1)
       status=$(awk '{ print $1 }' "$out/$id/status" 2>/dev/null)
       ;;
     eqy)
-      (cd "$out" && eqy -f "$id.eqy" >eqy.log 2>&1) && status=PASS
+      (cd "$out" && timeout "$limit" eqy -f "$id.eqy" >eqy.log 2>&1) && status=PASS
       ;;
     ys)
-      (cd "$out" && yosys -q -l yosys.log -s "$id.ys" >/dev/null 2>&1) && status=PASS
+      (cd "$out" && timeout "$limit" yosys -q -l yosys.log -s "$id.ys" >/dev/null 2>&1) && status=PASS
       ;;
   esac
   echo "${status:-ERROR}" >"$out/result"

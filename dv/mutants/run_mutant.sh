@@ -59,8 +59,9 @@ if [ "$1" = --summary ]; then
         ;;
       *) failed=1 ;;
     esac
+    line=$(cat "$work/$id/line" 2>/dev/null || field "$id" 4)
     printf '%-4s %-12s %-9s %s:%s %s\n' "$id" "$result" "$test" "$(field "$id" 3)" \
-      "$(field "$id" 4)" "$note"
+      "$line" "$note"
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$result" "$test" "$(field "$id" 3)" \
       "$(field "$id" 4)" "$(field "$id" 5)" "$(field "$id" 6)" "$note" >>"$results"
   done
@@ -68,6 +69,15 @@ if [ "$1" = --summary ]; then
     echo "$waived mutants waived, at most 2 are allowed"
     failed=1
   fi
+  rows=$(awk -F'\t' '!/^#/ && $1 != "id"' "$table" | wc -l)
+  control=$(awk -F'\t' '!/^#/ && $1 != "id" && $5 == "control"' "$table" | wc -l)
+  echo "$rows mutants in the table, $control in control logic"
+  if [ "$rows" -lt 30 ] || [ "$control" -lt 15 ]; then
+    echo "the table needs 30 mutants, 15 in control logic: draw more with draw.py --append"
+    failed=1
+  fi
+  cpu=$(cat "$work"/*/cpu 2>/dev/null | awk '{ total += $1 } END { print total + 0 }')
+  echo "$cpu CPU seconds in builds and runs, $((cpu / 120)) minutes on 2 cores"
   echo "results in $results"
   exit "$failed"
 fi
@@ -107,21 +117,28 @@ finish() {
 
 if [ "$id" != "base-$test" ]; then
   python3 - "$out/tree" "$(field "$id" 3)" "$(field "$id" 4)" "$(field "$id" 8)" \
-    "$(field "$id" 9)" <<'EOF' || finish LINE-GONE
+    "$(field "$id" 9)" "$out/line" <<'EOF' || finish LINE-GONE
+import os
 import sys
 
-tree, path, number, old, new = sys.argv[1:]
-lines = open(f"{tree}/{path}").read().split("\n")
+tree, path, number, old, new, found = sys.argv[1:]
+lines = open(f"{tree}/{path}").read().split("\n") if os.path.exists(f"{tree}/{path}") else []
 index = int(number) - 1
-# a line that moved is taken at its nearest copy, a tie counts as gone
-if index >= len(lines) or lines[index].strip() != old:
-    distance = sorted((abs(i - index), i) for i, line in enumerate(lines) if line.strip() == old)
-    if not distance or (len(distance) > 1 and distance[0][0] == distance[1][0]):
-        sys.exit(1)
-    index = distance[0][1]
+
+# The line is found by its text, spaces collapsed, at the copy nearest the
+# drawn number, so edits above it or a realignment do not lose it. Text that
+# is gone, or two copies at the same distance, count as gone.
+def text(line):
+    return " ".join(line.split())
+
+copies = sorted((abs(i - index), i) for i, line in enumerate(lines) if text(line) == text(old))
+if not copies or (len(copies) > 1 and copies[0][0] == copies[1][0]):
+    sys.exit(1)
+index = copies[0][1]
 indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + new
 open(f"{tree}/{path}", "w").write("\n".join(lines))
+open(found, "w").write(f"{index + 1}\n")
 EOF
   path=$(field "$id" 3)
   diff -u "$path" "$out/tree/$path" >"$out/mutant.diff"
@@ -133,14 +150,15 @@ fi
 # =============================================================================
 
 # -Wno-fatal keeps a lint warning caused by the fault, such as an input left
-# unused, from stopping the build. The simulation flags are unchanged.
+# unused, from stopping the build. The simulation flags are unchanged. The
+# build has no coverage and one compile job, so make -j runs a mutant a core.
 case "$test" in
   top_*) binary=$out/tree/out/verif/obj/Vtb_top ;;
   *) binary=$out/tree/out/$test/obj/sim ;;
 esac
 
-setsid make -C "$out/tree" --no-print-directory BUILD=out VERIF_DIR=out/verif \
-  VERILATOR="verilator -Wno-fatal" "$test" >"$out/make.log" 2>&1 &
+setsid make -C "$out/tree" --no-print-directory BUILD=out VERIF_DIR=out/verif COVERAGE=0 \
+  TB_BUILD_JOBS=1 VERILATOR="verilator -Wno-fatal" "$test" >"$out/make.log" 2>&1 &
 pid=$!
 start=$SECONDS
 run_start=""
@@ -161,6 +179,10 @@ while kill -0 "$pid" 2>/dev/null; do
 done
 wait "$pid"
 status=$?
+
+# CPU seconds of the build and run, for the time budget of make mutants
+times >"$out/times"
+awk 'NR == 2 { gsub(/[ms]/, " "); print int($1 * 60 + $2 + $3 * 60 + $4 + 0.5) }' "$out/times" >"$out/cpu"
 
 # =============================================================================
 # Outcome
