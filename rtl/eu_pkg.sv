@@ -35,11 +35,25 @@ package eu_pkg;
   } axi_resp_e;
 
   // ===========================================================================
+  // Layout sizes
+  // ===========================================================================
+
+  // EU_REDUCED lowers the FFT size and the CFAR window for the layout runs of
+  // eu_fft and eu_cfe, which are too large to route here. Only make pnr sets it.
+`ifdef EU_REDUCED
+  localparam int unsigned SizeFftLog2 = 6;
+  localparam int unsigned SizeRefMax  = 8;
+`else
+  localparam int unsigned SizeFftLog2 = 9;
+  localparam int unsigned SizeRefMax  = 64;
+`endif
+
+  // ===========================================================================
   // Frame geometry
   // ===========================================================================
 
   localparam int unsigned MaxRange   = 1024;
-  localparam int unsigned MaxChirps  = 512;
+  localparam int unsigned MaxChirps  = 1 << SizeFftLog2;
   localparam int unsigned MaxChan    = 256;
   localparam int unsigned RangeW     = 10;  // range bin index
   localparam int unsigned RangeCntW  = 11;  // range count, 1 to 1024
@@ -49,8 +63,8 @@ package eu_pkg;
   localparam int unsigned ChanCntW   = 9;   // channel count, 1 to 256
   localparam int unsigned FftLog2W   = 4;
   localparam int unsigned FftLog2Min = 5;
-  localparam int unsigned FftLog2Max = 9;
-  localparam int unsigned FftStages  = 9;
+  localparam int unsigned FftLog2Max = SizeFftLog2;
+  localparam int unsigned FftStages  = SizeFftLog2;
   localparam int unsigned TileBins   = 16;
   localparam int unsigned TileBinW   = 4;
   localparam int unsigned RecLimitW  = 20;
@@ -83,7 +97,7 @@ package eu_pkg;
   localparam int unsigned GuardW  = 4;  // G, 0 to 8
   localparam int unsigned RankW   = 8;  // k, 1 to 128
   localparam int unsigned EdgeRkW = 7;  // edge rank, 1 to 64
-  localparam int unsigned RefMax  = 64;
+  localparam int unsigned RefMax  = SizeRefMax;
   localparam int unsigned GuardMax = 8;
   localparam int unsigned ListMax = 2 * RefMax;
 
@@ -505,7 +519,7 @@ package eu_pkg;
     c.fft_log2          = w_ctrl[11:8];
     c.nci_shift         = w_ctrl[20:16];
     c.channels          = w_geom[8:0];
-    c.stage_scale       = w_geom[24:16];
+    c.stage_scale       = w_geom[16+:FftStages];
     c.range_start       = desc_word(raw, DwRange)[9:0];
     c.range_count       = desc_word(raw, DwRange)[26:16];
     c.rep_start         = desc_word(raw, DwReport)[9:0];

@@ -299,7 +299,9 @@ module eu_cfe_rank
     end
   end
 
-  `EU_ASSERT(selects_one_hot, (count_first <= 1) && (count_second <= 1))
+  // The counts are only taken in a step that is not a refill, because the
+  // ranks of a list being refilled, or of one never filled, are stale
+  `EU_ASSERT(selects_one_hot, step_i && !refill_i |-> (count_first <= 1) && (count_second <= 1))
   `EU_ASSERT(os_rank_present, valid_i && single_i |-> (count_os == 1))
   `EU_ASSERT(first_crossing_present, s1_step_q && !s1_refill_q && use_first |-> s1_had_first_q)
   `EU_ASSERT(second_crossing_present, s1_step_q && !s1_refill_q && use_second |-> s1_had_second_q)
