@@ -6,7 +6,9 @@
 # Usage: prove.sh ID
 # dv/mutants/equiv/ID.sby proves a miter of the original and the mutated
 # module, ID.eqy runs eqy and ID.ys the Yosys equiv passes, with gold from rtl/
-# and gate from the mutated copy. @ROOT@ stands for the repository and @GATE@
+# and gate from the mutated copy. ID.net is a Yosys script run once on each
+# tree that writes its netlist to @NET@; the proof passes when both netlists
+# are the same file, byte for byte. @ROOT@ stands for the repository and @GATE@
 # for the copy. A proof that runs past its wall-clock limit is an ERROR.
 
 set -u
@@ -29,7 +31,7 @@ module=$(basename "$path" .sv)
 sed "s/^module $module\b/module ${module}_gold/" "$path" >"$out/gold.sv"
 sed "s/^module $module\b/module ${module}_gate/" "$gate/$path" >"$out/gate.sv"
 
-for kind in sby eqy ys; do
+for kind in sby eqy ys net; do
   config=dv/mutants/equiv/$id.$kind
   [ -f "$config" ] || continue
   cp "dv/mutants/equiv/$id.sv" "$out/miter.sv" 2>/dev/null
@@ -45,6 +47,19 @@ for kind in sby eqy ys; do
       ;;
     ys)
       (cd "$out" && timeout "$limit" yosys -q -l yosys.log -s "$id.ys" >/dev/null 2>&1) && status=PASS
+      ;;
+    net)
+      for side in gold gate; do
+        tree=$root
+        [ "$side" = gate ] && tree=$gate
+        sed -e "s#@ROOT@#$tree#g" -e "s#@NET@#$root/$out/$side.il#g" "$config" >"$out/$side.ys"
+        (cd "$out" && timeout "$limit" yosys -q -l "$side.log" -s "$side.ys" >/dev/null 2>&1) &
+      done
+      wait
+      if [ -s "$out/gold.il" ] && [ -s "$out/gate.il" ]; then
+        status=FAIL
+        cmp -s "$out/gold.il" "$out/gate.il" && status=PASS
+      fi
       ;;
   esac
   echo "${status:-ERROR}" >"$out/result"
