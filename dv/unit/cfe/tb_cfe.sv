@@ -17,6 +17,15 @@ module tb_cfe;
     forever #1 clk_i = !clk_i;
   end
 
+  // Cycle watchdog, which bounds every wait of the test
+  localparam int unsigned WatchdogCycles = 4_000_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk_i);
+    $display("TEST FAILED: watchdog, no end in %0d cycles", WatchdogCycles);
+    $finish;
+  end
+
   cfg_t        cfg;
   logic        range_pass;
   logic        flush;

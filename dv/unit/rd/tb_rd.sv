@@ -53,6 +53,15 @@ module tb_rd;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // Cycle watchdog, which bounds every wait of the test
+  localparam int unsigned WatchdogCycles = 4_000_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("TEST FAILED: watchdog, no end in %0d cycles", WatchdogCycles);
+    $finish;
+  end
+
   logic     [  AxiIdW-1:0] arid;
   logic     [AxiAddrW-1:0] araddr;
   logic     [ AxiLenW-1:0] arlen;
