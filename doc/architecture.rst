@@ -63,7 +63,9 @@ eu_det   Reported-range filter, record limit, snapshot gather, record writes
 
 Every unit interface is a valid/ready stream or a command and response pair
 of packed structs from eu_pkg. A payload is held stable while valid is high
-and ready is low.
+and ready is low, except that a flush withdraws a waiting payload from its
+first cycle. No unit accepts new work while flush is high, and a unit must
+not see flush fall before its idle output is high.
 
 2.1 Job control
 ---------------
@@ -94,8 +96,12 @@ from the 16-byte aligned address at or below its start, split only at 16
 beats and at 4-KB boundaries, and eu_rd drops unused lanes so the client
 receives packed elements. In gather mode, elements of consecutive runs are
 packed together. Bursts are arbitrated round-robin among clients with a
-reserved burst. A FIFO of 32 entries (client, lanes, element count, address)
-routes returning data and names the address of an error.
+reserved burst. A FIFO of 32 entries (client, lanes skipped in the first and
+last beats, address) routes returning data and names the address of an
+error. R beats go straight into the packer, which holds up to three
+elements per client. The desc and row clients fetch one run and the gather
+client walks two dimensions, so their burst generators keep only the state
+they use.
 
 =========  ========  ===============================================
 Client     Unit      Use
@@ -116,10 +122,15 @@ cross 4 KB, collects each burst in the write-data FIFO and issues its
 address only when all its beats are there, so W beats are never held up by
 a burst whose data is missing. Bursts are arbitrated round-robin between
 clients, and the W beats of a burst go out only after its address is
-presented, so a flush can drop the bursts not yet issued. Each client
-receives one acknowledgement per command, in order, once every burst of it
-has its response. A command cut short by a flush is never acknowledged, so
-no client waits for an acknowledgement while flushing.
+presented, so a flush can drop the bursts not yet issued. Up to four
+complete bursts wait for the address channel, and a FIFO of 32 entries
+(client, address, command boundaries) holds the issued bursts until their
+responses and names the address of an error. Both engines take their
+outstanding depth from the parameter MaxOutstanding, which defaults to the
+specification's 32. Each client receives one acknowledgement per command,
+in order, once every burst of it has its response. A command cut short by a
+flush is never acknowledged, so no client waits for an acknowledgement while
+flushing.
 
 2.4 Streams
 -----------
@@ -164,6 +175,11 @@ of an FFT read in different banks under every permutation. A write that
 meets a read on a bank waits in a short queue, and the FFT read has
 priority.
 
+A flush clears the slot credits, the read and write positions and the
+output queue of eu_ct in one cycle. eu_ct accepts no reservation while
+flush is high, so eu_rd may withdraw a waiting reservation from the first
+cycle of the flush.
+
 3.2 FFT
 -------
 
@@ -173,11 +189,23 @@ pair at time t is (A[2t], A[2t+1]) of the specification, which eu_ct
 produces by addressing, and the output at time k is (X[k], X[k + D/2]), so
 no reorder memory is needed. The twiddles of a stage do not depend on D, so
 a smaller FFT uses the leading stages and bypasses the rest. Stages 0 and 1
-are multiplier-free. The window coefficients of one cycle are stored as one
-word, so one read serves both lanes.
+are multiplier-free. The delays of 8 samples and more (stages 3 to 7) are
+held in register-file macros, because a register-file bit costs far less
+than a flop with its enable. The shorter delays are flops.
+
+The window table is two register files of D/16 beats, one for the lower
+half of the window and one for the upper half, read at the same address so
+that one read cycle serves both lanes. The table is fetched as one run of
+D/2 elements and each beat is written on arrival, so eu_fft accepts every
+reservation at once and the whole table can be in flight. At D = 512 with
+200 cycles of read latency the load takes about 275 cycles (make tb_fft).
+
+The saturation count takes three pipeline steps: each source counts its
+flags, the sources are added, and the sum is accumulated.
 
 The Doppler-cube writer collects the bins below D/2 and the bins from D/2 as
-two streams of beats and writes each half-line as one command.
+two streams of beats and writes each half-line as one command. The output
+register of its buffer RAM holds the beat being offered.
 
 3.3 Accumulation and Doppler CFAR
 ---------------------------------
@@ -192,8 +220,12 @@ Doppler-major, one command per Doppler bin, starting each bin as soon as the
 last line's decision for it is in.
 
 The accumulator holds 512/D tile rows. At D = 512 the sweep and write-out
-run between tile rows and stall the FFT for about 16·(D + 2W) cycles per
-tile row, about 1% at 192 channels. At smaller D the tile row just finished
+run between tile rows and stall the FFT for 16·(D + 2W) cycles of sweep
+plus the part of the power-map write-out that does not overlap the last
+line's sweep. With 32 writes outstanding at 200 cycles of response latency
+the write-out of 512 bursts takes about 3,300 cycles, so the stall is up to
+about 1.7% at 192 channels (7,639 cycles per tile row at W = 8 in
+top_perf_d512). At smaller D the tile row just finished
 is swept and written out from one region while the next one accumulates in
 another. The port budget per cycle is two reads and two writes for
 accumulation, with priority, two reads and one write for the sweep (the
@@ -232,9 +264,17 @@ to 128 entries partitioned at run time. Values stay in fixed slots and each
 slot carries its rank in its list. The slots written at a step are the ones
 whose group sums leave the window, so a removal needs no search, and every
 rank moves by at most two, computed from per-entry compares without a
-carry chain across the list. The update takes one cycle at n = 1. The sum
-of the k smallest entries comes from a two-stage masked adder tree, and OS
-uses the same tree with a single rank.
+carry chain across the list. Each compare is a borrow chain of majority
+gates whose upper half is evaluated for either borrow and then selected,
+and a refill clears one fill flag per slot instead of the values.
+The update takes one cycle at n = 1.
+
+Each list keeps the sum of its k smallest entries and corrects it at every
+step, so no list is summed again per CUT. The correction holds the removed
+and inserted entries below rank k and at most two staying entries that
+cross rank k, which two 128-way selects supply. OS reads the entry of rank
+k through one of the same selects after the CUT's step. Either result is
+ready three cycles after the CUT's step.
 
 eu_thr compares x·2^26 with M·Z·2^E exactly, so no scaling of the power
 map by a power of two can change a decision. The margin is formed from
@@ -244,7 +284,8 @@ leading-one positions and a 32-entry table.
 ==========
 
 SRAM is counted as the bits of the macros that the RAM wrappers select.
-Arrays of 4,096 bits or less are flops. The planned stores are listed
+Arrays of 4,096 bits or less are flops, except where an instance asks for a
+macro (the FFT delays and window table). The planned stores are listed
 below.
 
 =================  ========================  ======
@@ -253,17 +294,20 @@ Store              Contents                  kbit
 Corner turn        8192 x 32, banked         256
 Tile accumulator   8192 x 32, banked         256
 Line buffer        3 x 1024 x 32             96
-FFT delay line     stage 7, 128 x 64         8
-Window table       256 x 32                  8
+FFT delay lines    stages 3 to 7, 5 RFs      20.6
+Window table       2 x 32 x 128              8.6
 Doppler-cube buf   128 x 128                 16
 Write-data FIFO    64 x 145, 3 macros        12
 CFAR delay line    64 x 110, 2 macros        8
-Total                                        660
+Total                                        673
 =================  ========================  ======
 
 The write-data FIFO keeps the strobes and the last flag with each beat, so
-it takes three 64 x 64 register-file macros. The limit is 704 kbit of SRAM and 40,000 square microns of standard cells
-per instance, measured by make synth.
+it takes three 64 x 64 register-file macros. The FFT delay lines of stages 3
+to 5 take two 32 x 46 register files each, stage 6 one 64 x 64 and stage 7
+one 128 x 64, and each window half takes three 32 x 46 register files. The
+limit is 704 kbit of SRAM and 40,000 square microns of standard cells per
+instance, measured by make synth.
 
 The FFT reads a tile in 8·D cycles and a tile row in 8·D·C cycles. For the
 256-bin, 128-chirp, 16-channel job a tile row takes 16,384 cycles, and the

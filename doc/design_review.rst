@@ -162,3 +162,78 @@ the fix.
        with the first failing address, whether the abort came before or
        after it.
      - top_abort_err
+
+2. Area and window-load changes
+===============================
+
+The second version of the plan moves the FFT delay lines of stages 3 to 7
+into register-file macros, splits the window table into two halves that are
+written as beats arrive, pipelines the saturation count, keeps the censored
+sum of each estimator list incrementally, and trims the tracking and queue
+storage of eu_rd and eu_wr. It was reviewed in the same way, from the
+requirements and the plan alone. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 17
+     - A flush arrives while a write burst's address is presented but not
+       accepted and three of its W beats already are. If "issued" meant the
+       address handshake, the burst would be dropped, awvalid_o would fall
+       before awready_i and the orphan beats would pair with the next burst.
+     - Medium
+     - A burst counts as issued from the first cycle its address is
+       presented. Its W beats are sent and its response collected, and only
+       bursts never presented are dropped.
+     - top_abort_aw_held
+   * - 18
+     - The SRAM table gave the FFT delay lines as 20.6 kbit, which holds only
+       with a mix of 128x64, 64x64 and 32x46 register files, while the text
+       named the 32x46 tile alone (25.9 kbit).
+     - Low
+     - The table names the macro of each stage. Both totals are inside
+       704 kbit.
+     - make synth macro report
+   * - 19
+     - The tracking FIFO keeps the unused lanes of a burst's last beat but
+       not where a run ends. With a range start of 1, R = 63 and R = 1023
+       give the same first-burst entry, yet the packer must flush three held
+       words in one case and carry them on in the other.
+     - Low
+     - The packer's run end must come from the client's own run count, not
+       from the burst entry. Row runs of both lengths, a row across 4 KB and
+       a gather with C = 5 are run against the model.
+     - top_row_runs
+   * - 20
+     - At D = 512 the power-map write-out of 512 bursts takes about 3,300
+       cycles at 200 cycles of response latency, and only the last line's
+       sweep overlaps it. The stall per tile row is therefore larger than
+       the 16·(D + 2W) of the sweep alone.
+     - Low
+     - The stall is stated as the sweep plus the write-out beyond it, up to
+       about 1.7% at 192 channels. The frame budget uses D = 256, where the
+       sweep overlaps accumulation.
+     - top_perf_d512 (7,639 cycles per tile row), top_frame
+   * - 21
+     - The window-load bound named the end of the table load, which cannot
+       be seen at the ports.
+     - Low
+     - The bound is stated from port events: the last data beat of the
+       window run returns within 600 cycles of its first read address at
+       D = 512 and a fixed latency of 200 cycles.
+     - top_win_load, tb_fft
+   * - 22
+     - An abort in the first cycles of a D = 512 window load: the read engine
+       withdraws a waiting reservation in the first flush cycle, so a client
+       that still accepted one in that cycle would disagree with it by one
+       burst and never go idle.
+     - Low
+     - No client accepts a reservation while flush is high, and the read
+       engine withdraws only reservations that were not accepted.
+     - top_abort_window, tb_ct flush_held_d512

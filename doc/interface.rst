@@ -480,6 +480,11 @@ x[m]. Both of its parts are multiplied by the window coefficient w[m] and
 rounded: a = sat16(rhe(x·w[m], 15)). With w[m] = 32768 the sample passes
 unchanged.
 
+The D coefficients are read once per job as one run of D/2 elements from
+WIN_BASE, with every burst of it allowed in flight. At D = 512, with a fixed
+read latency of 200 cycles and no stalls, the last data beat of the run
+returns within 600 cycles of its first read address.
+
 9.2 FFT
 -------
 
