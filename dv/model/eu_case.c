@@ -1283,6 +1283,11 @@ static void case_abort_err(void) {
   set_knob("wr_lat_max", 300);
 }
 
+#include "eu_case_corner.c"
+#include "eu_case_random.c"
+#include "eu_case_review.c"
+#include "eu_case_cover.c"
+
 typedef struct {
   const char *name;
   void (*build)(void);
@@ -1302,7 +1307,15 @@ static const case_entry_t cases[] = {
     {"perf_aligned", case_perf_aligned},   {"perf_unaligned", case_perf_unaligned},
     {"perf_d512", case_perf_d512},         {"edge_cut_self", case_edge_cut_self},
     {"abort_err", case_abort_err},         {"false_alarm", case_false_alarm},
-    {"abort_phases", case_abort_phases}};
+    {"abort_phases", case_abort_phases},
+    {"doppler_wrap", case_doppler_wrap},   {"tie_sums", case_tie_sums},
+    {"overflow_tile", case_overflow_tile}, {"abort_writes", case_abort_writes},
+    {"err_writes", case_err_writes},       {"win_load", case_win_load},
+    {"frame", case_frame},                 {"random", case_random},
+    {"abort_aw_held", case_abort_aw_held}, {"row_runs", case_row_runs},
+    {"abort_window", case_abort_window},
+    {"range_cross", case_range_cross},     {"range_cross_both", case_range_cross_both},
+    {"abort_states", case_abort_states},   {"snap_hold", case_snap_hold}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

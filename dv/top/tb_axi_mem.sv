@@ -19,6 +19,10 @@ module tb_axi_mem
     input logic hold_ar_i,
     input logic hold_b_i,
 
+    // Holds: no write address accepted, no write data accepted
+    input logic hold_aw_i,
+    input logic hold_w_i,
+
     // Read address
     input  logic [ 3:0] arid_i,
     input  logic [39:0] araddr_i,
@@ -291,8 +295,8 @@ module tb_axi_mem
         w_queue.push_back(w);
         w_beats++;
       end
-      awready_o <= (aw_queue.size() < AcceptWrites) && !stall();
-      wready_o  <= (w_queue.size() < WriteBuffer) && !stall();
+      awready_o <= (aw_queue.size() < AcceptWrites) && !stall() && !hold_aw_i;
+      wready_o  <= (w_queue.size() < WriteBuffer) && !stall() && !hold_w_i;
 
       // Commit a burst once its address and all its beats are in
       while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) begin

@@ -95,6 +95,11 @@ package tb_dpi_pkg;
   localparam int PlanAbortErr = 9;
   localparam int PlanErrAbort = 10;
 
+  // Abort or error with writes of one buffer outstanding, plus its Acc tag,
+  // as in eu_case_corner.c
+  localparam int PlanAbortWrites = 16;
+  localparam int PlanErrWrites = 32;
+
   // Buffers of a job, as eu_acc_t
   localparam int AccFetch = 0;
   localparam int AccWin = 1;

@@ -75,6 +75,8 @@ module tb_top
   int unsigned         stall_pct;
   logic                hold_ar;
   logic                hold_b;
+  logic                hold_aw;
+  logic                hold_w;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -144,6 +146,8 @@ module tb_top
       .stall_pct_i (stall_pct),
       .hold_ar_i   (hold_ar),
       .hold_b_i    (hold_b),
+      .hold_aw_i   (hold_aw),
+      .hold_w_i    (hold_w),
       .arid_i      (arid),
       .araddr_i    (araddr),
       .arlen_i     (arlen),
@@ -261,7 +265,20 @@ module tb_top
   int unsigned b_done     [MaxJobs] [AccTags];
   int unsigned b_err      [MaxJobs];
 
+  // Window-table load span, and the writes of the failing buffer still
+  // outstanding at the first error response of a job
+  longint unsigned win_first_ar[MaxJobs];
+  longint unsigned win_last_r  [MaxJobs];
+  int unsigned     err_where   [MaxJobs];
+  int unsigned     err_pending [MaxJobs];
+
   initial begin
+    foreach (win_first_ar[i]) begin
+      win_first_ar[i] = 0;
+      win_last_r[i]   = 0;
+      err_where[i]    = 0;
+      err_pending[i]  = 0;
+    end
     foreach (ar_seen[i, j]) begin
       ar_seen[i][j] = 0;
       r_done[i][j]  = 0;
@@ -277,6 +294,12 @@ module tb_top
 
   function automatic bit counted(int where);
     return where >= 0 && where / 16 < MaxJobs;
+  endfunction
+
+  function automatic int unsigned pending_writes(int where);
+    int unsigned count = 0;
+    foreach (aw_pending[i]) if (aw_pending[i] == where) count++;
+    return count;
   endfunction
 
   // Bus trace with +TRACE
@@ -305,11 +328,14 @@ module tb_top
       if (arvalid && arready) begin
         automatic int where = eu_dpi_classify(longint'(araddr), 0);
         ar_pending.push_back(where);
+        if (counted(where) && where % 16 == AccWin && ar_seen[where/16][AccWin] == 0)
+          win_first_ar[where/16] = cycle;
         if (counted(where)) ar_seen[where/16][where%16]++;
       end
       if (rvalid && rready && rlast && ar_pending.size() != 0) begin
         automatic int where = ar_pending.pop_front();
         if (counted(where)) r_done[where/16][where%16]++;
+        if (counted(where) && where % 16 == AccWin) win_last_r[where/16] = cycle;
       end
       if (awvalid && awready) begin
         automatic int where = eu_dpi_classify(longint'(awaddr), 1);
@@ -328,6 +354,10 @@ module tb_top
         automatic int where = aw_pending.pop_front();
         if (counted(where)) begin
           b_done[where/16][where%16]++;
+          if (bresp[1] && b_err[where/16] == 0) begin
+            err_where[where/16]   = where;
+            err_pending[where/16] = pending_writes(where);
+          end
           if (bresp[1]) b_err[where/16]++;
         end
       end
@@ -500,6 +530,10 @@ module tb_top
   // A placed abort is reported to the model, which then expects its outcome
   task automatic place_abort(input int phase, input int n, input int plan);
     int unsigned errors_before;
+    if (variant_of(n) != 0) begin
+      place_variant(phase, n, variant_of(n));
+      return;
+    end
     case (plan)
       // No flush is needed before the job has started
       PlanFetch: begin
@@ -592,7 +626,487 @@ module tb_top
         abort_now(n, "in the flush after the error response", 1'b1);
         if (completion_issued(n)) fail("completion issued before the abort");
       end
-      default: return;
+      default: begin
+        bit placed = 1'b0;
+        if (plan >= PlanAbortWrites && plan < PlanAbortWrites + AccTags)
+          abort_with_writes(phase, n, plan - PlanAbortWrites, placed);
+        else if (plan >= PlanErrWrites && plan < PlanErrWrites + AccTags)
+          error_with_writes(n, plan - PlanErrWrites, placed);
+        else if (plan >= PlanAwHeld && plan < PlanAwHeld + AccTags)
+          abort_aw_held(phase, n, plan - PlanAwHeld, 1'b0, placed);
+        else if (plan >= PlanAwHeldPartial && plan < PlanAwHeldPartial + AccTags)
+          abort_aw_held(phase, n, plan - PlanAwHeldPartial, 1'b1, placed);
+        else if (plan >= PlanWinCycle && plan < PlanWinCycle + 4)
+          abort_window_cycle(phase, n, plan - PlanWinCycle, placed);
+        if (!placed) return;
+      end
+    endcase
+    eu_dpi_note(phase, n, NotePlaced);
+  endtask
+
+  // Abort once writes of one buffer are outstanding. Responses are held from
+  // before the abort, so those writes are still outstanding when it lands.
+  task automatic abort_with_writes(input int phase, input int n, input int tag, output bit placed);
+    int where = n * 16 + tag;
+    int unsigned issued = (tag == AccDc) ? 40 : 4;
+    placed = 1'b0;
+    forever begin
+      while ((aw_seen[n][tag] < issued || pending_writes(where) == 0) && !completion_issued(n))
+        @(posedge clk);
+      if (completion_issued(n)) begin
+        missed(n, $sformatf("with writes of buffer %0d outstanding", tag));
+        return;
+      end
+      hold_b = 1'b1;
+      repeat (2) @(posedge clk);
+      if (pending_writes(where) != 0) break;
+      hold_b = 1'b0;
+    end
+    abort_now(n, $sformatf("with %0d writes of buffer %0d outstanding", pending_writes(where), tag),
+              1'b1);
+    if (pending_writes(where) == 0)
+      fail($sformatf("descriptor %0d: no write of buffer %0d outstanding at the abort", n, tag));
+    eu_dpi_note(phase, n, NoteAbort);
+    repeat (300) @(posedge clk);
+    hold_b = 1'b0;
+    placed = 1'b1;
+  endtask
+
+  // The injected error must hit a write of the named buffer while others of
+  // that buffer are outstanding
+  task automatic error_with_writes(input int n, input int tag, output bit placed);
+    placed = 1'b0;
+    while (b_err[n] == 0 && !completion_issued(n)) @(posedge clk);
+    if (b_err[n] == 0) begin
+      missed(n, $sformatf("as an error response on buffer %0d", tag));
+      return;
+    end
+    $display("error response of descriptor %0d at cycle %0d on buffer %0d, %0d more writes of it outstanding",
+             n, cycle, err_where[n] % 16, err_pending[n]);
+    if (int'(err_where[n] % 16) != tag || err_pending[n] == 0)
+      fail($sformatf("descriptor %0d: error on buffer %0d with %0d of its writes outstanding, expected buffer %0d",
+                     n, err_where[n] % 16, err_pending[n], tag));
+    placed = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Aborts on a held write address and at the start of the window load
+  // ===========================================================================
+
+  import "DPI-C" function void eu_case_port_burst(
+    input longint addr,
+    input int     beats,
+    input int     write
+  );
+  import "DPI-C" function void eu_case_port_fact(
+    input int     index,
+    input int     kind,
+    input longint value
+  );
+
+  // Plans as in eu_case_review.c, each plus an Acc tag or a cycle
+  localparam int PlanAwHeld = 48;
+  localparam int PlanAwHeldPartial = 64;
+  localparam int PlanWinCycle = 80;
+
+  // Facts of a placed abort, as in eu_case_review.c
+  localparam int FactAbortAt = 0;
+  localparam int FactWinFirstAr = 1;
+  localparam int FactWinBursts = 2;
+  localparam int FactHeldAddr = 3;
+  localparam int FactHeldBeats = 4;
+  localparam int FactWAhead = 5;
+  localparam int FactStillHeld = 6;
+  localparam int FactHeldCycles = 7;
+
+  bit              port_on;
+  longint unsigned aw_beat_total;
+  longint unsigned w_beat_total;
+  longint unsigned abort_at;
+
+  initial begin
+    port_on       = 1'b0;
+    aw_beat_total = 0;
+    w_beat_total  = 0;
+    abort_at      = 0;
+  end
+
+  // Beats owed by accepted write addresses and beats accepted, the edge of
+  // the last ABORT write, and every burst for the model when port_log is set
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_beat_total <= 0;
+      w_beat_total  <= 0;
+    end else begin
+      if (awvalid && awready) aw_beat_total <= aw_beat_total + longint'(awlen) + 1;
+      if (wvalid && wready) w_beat_total <= w_beat_total + 1;
+      if (psel && penable && pready && pwrite && paddr == RegCtrl && pwdata[1]) abort_at <= cycle;
+      if (port_on && arvalid && arready) eu_case_port_burst(longint'(araddr), int'(arlen) + 1, 0);
+      if (port_on && awvalid && awready) eu_case_port_burst(longint'(awaddr), int'(awlen) + 1, 1);
+    end
+  end
+
+  function automatic longint w_ahead();
+    return longint'(w_beat_total) - longint'(aw_beat_total);
+  endfunction
+
+  // Hold changes are made on the falling edge, so the memory sees them at
+  // the next rising edge whatever the order of processes at that edge.
+  task automatic set_holds(input logic aw, input logic w);
+    @(negedge clk);
+    hold_aw = aw;
+    hold_w  = w;
+  endtask
+
+  // Hold a write address of one buffer until W beats of its burst have been
+  // accepted, then abort. With partial set, W is held while the address is
+  // sought and then let through one beat at a time, so the abort finds the
+  // burst part sent.
+  task automatic abort_aw_held(input int phase, input int n, input int tag, input bit partial,
+                               output bit placed);
+    int              where = n * 16 + tag;
+    int              tries = 0;
+    int              targets = 0;
+    int              waited;
+    logic   [39:0]   addr;
+    int              beats;
+    longint          ahead;
+    bit              still;
+    longint unsigned held_from;
+    placed = 1'b0;
+    while (aw_seen[n][tag] < 4 && !completion_issued(n)) @(posedge clk);
+
+    forever begin
+      if (completion_issued(n) || tries > 400 || targets > 8) begin
+        set_holds(1'b0, 1'b0);
+        missed(n, $sformatf("with a write address of buffer %0d held (%0d of its bursts held)",
+                            tag, targets));
+        return;
+      end
+      set_holds(1'b1, partial);
+      repeat (2) @(posedge clk);
+      waited = 0;
+      while (!awvalid && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      addr  = awaddr;
+      beats = int'(awlen) + 1;
+      if (awvalid && !awready && eu_dpi_classify(longint'(addr), 1) == where &&
+          (!partial || beats > 1)) begin
+        held_from = cycle;
+        targets++;
+        if (!partial) begin
+          waited = 0;
+          while (w_ahead() < longint'(beats) && waited < 1000) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (w_ahead() >= longint'(beats)) break;
+        end else begin
+          repeat (2) @(posedge clk);
+          waited = 0;
+          while (w_ahead() < 1 && waited < 2000) begin
+            set_holds(1'b1, 1'b0);
+            set_holds(1'b1, 1'b1);
+            repeat (2) @(posedge clk);
+            waited++;
+          end
+          if (w_ahead() >= 1 && w_ahead() < longint'(beats)) break;
+        end
+      end
+
+      // not this one: let it through and hold the next
+      set_holds(1'b0, 1'b0);
+      waited = 0;
+      while (!(awvalid && awready) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      tries++;
+    end
+
+    ahead = w_ahead();
+    abort_now(n, $sformatf("with the address %010h of %0d beats held and %0d W beats accepted",
+                           addr, beats, ahead), 1'b1);
+    still = awvalid && !awready && awaddr == addr;
+    eu_case_port_fact(n, FactAbortAt, longint'(abort_at));
+    eu_case_port_fact(n, FactHeldAddr, longint'(addr));
+    eu_case_port_fact(n, FactHeldBeats, longint'(beats));
+    eu_case_port_fact(n, FactWAhead, ahead);
+    eu_case_port_fact(n, FactStillHeld, longint'(still));
+    eu_case_port_fact(n, FactHeldCycles, longint'(cycle - held_from));
+    eu_dpi_note(phase, n, NoteAbort);
+    repeat (100) @(posedge clk);
+    set_holds(1'b1, 1'b0);
+    repeat (50) @(posedge clk);
+    set_holds(1'b0, 1'b0);
+    placed = 1'b1;
+  endtask
+
+  // Abort a given number of cycles after the first window read address is
+  // accepted. The address is held from the fetch on, so the testbench picks
+  // the cycle of its handshake (stall_pct 0). The knob win_offset moves the
+  // ABORT write if the measured distance disagrees.
+  task automatic abort_window_cycle(input int phase, input int n, input int delta,
+                                    output bit placed);
+    int where = n * 16 + AccWin;
+    int waited = 0;
+    int lead = 3 + delta + int'(eu_dpi_knob("win_offset"));
+    placed = 1'b0;
+    while (ar_seen[n][AccFetch] == 0 && !completion_issued(n)) @(posedge clk);
+    @(negedge clk);
+    hold_ar = 1'b1;
+    while (!(arvalid && eu_dpi_classify(longint'(araddr), 0) == where) && waited < 20000 &&
+           !completion_issued(n)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(arvalid && !arready && eu_dpi_classify(longint'(araddr), 0) == where)) begin
+      @(negedge clk);
+      hold_ar = 1'b0;
+      missed(n, "at the first window read address");
+      return;
+    end
+
+    // Handshake three edges on, the ABORT write delta edges after it
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        @(negedge clk);
+        hold_ar = 1'b0;
+      end
+      begin
+        repeat (lead) @(posedge clk);
+        abort_now(n, $sformatf("in cycle %0d of the window load", delta), 1'b1);
+      end
+    join
+    eu_case_port_fact(n, FactAbortAt, longint'(abort_at));
+    eu_case_port_fact(n, FactWinFirstAr, longint'(win_first_ar[n]));
+    eu_case_port_fact(n, FactWinBursts, longint'(ar_seen[n][AccWin]));
+    eu_dpi_note(phase, n, NoteAbort);
+    placed = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Aborts and errors in short sequencer phases
+  // ===========================================================================
+
+  // Variants as in eu_case_cover.c, one nibble per descriptor
+  localparam int VarFetchCmd = 1;
+  localparam int VarFetchEnd = 2;
+  localparam int VarDrainAbort = 7;
+  localparam int VarDrainErr = 8;
+  localparam int VarFlushRdErr = 9;
+  localparam int VarCplCmd = 10;
+  localparam int VarCplData = 11;
+  localparam int VarSnapHold = 12;
+  localparam int QuietCycles = 200;
+
+  longint unsigned fetch_ar_cycle   [MaxJobs];
+  longint unsigned fetch_rlast_cycle[MaxJobs];
+  int              fetch_open;
+  longint unsigned request_cycle;
+  bit              err_read_seen;
+
+  initial begin
+    foreach (fetch_ar_cycle[i]) begin
+      fetch_ar_cycle[i]    = 0;
+      fetch_rlast_cycle[i] = 0;
+    end
+    fetch_open    = -1;
+    request_cycle = 0;
+    err_read_seen = 1'b0;
+  end
+
+  function automatic int variant_of(input int n);
+    longint bits = eu_dpi_knob(n < 16 ? "variants_lo" : "variants_hi");
+    return (n < 32) ? int'((bits >> (4 * (n % 16))) & 64'hF) : 0;
+  endfunction
+
+  // Descriptor fetch edges, the last address handshake and the read address
+  // that carries the injected read error
+  always @(posedge clk) begin
+    if (rst_n && monitor_on) begin
+      if (arvalid && arready) begin
+        automatic int     where = eu_dpi_classify(longint'(araddr), 0);
+        automatic longint bad = eu_dpi_knob("read_err_addr");
+        request_cycle = cycle;
+        if (counted(where) && where % 16 == AccFetch) begin
+          fetch_ar_cycle[where/16] = cycle;
+          fetch_open               = where / 16;
+        end
+        if (bad != 0 && longint'(araddr) <= bad && bad < longint'(araddr) + 16 * (longint'(arlen) + 1))
+          err_read_seen = 1'b1;
+      end
+      if (awvalid && awready) request_cycle = cycle;
+      if (rvalid && rready && rlast && fetch_open >= 0) begin
+        fetch_rlast_cycle[fetch_open] = cycle;
+        fetch_open                    = -1;
+      end
+    end
+  end
+
+  // Wait until every read of the job has returned, writes are outstanding
+  // and no address has been accepted for QuietCycles, with B held.
+  task automatic wait_drained(input int n, output bit drained);
+    longint unsigned started = cycle;
+    drained = 1'b0;
+    while (!completion_issued(n) && cycle - started < 50_000) begin
+      if (ar_pending.size() == 0 && aw_pending.size() != 0 && cycle - request_cycle >= QuietCycles) begin
+        drained = 1'b1;
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Hold AW and W, letting other write addresses through one at a time,
+  // until the completion address of descriptor n is presented
+  task automatic find_completion(input int n, output bit found);
+    int tries = 0;
+    int waited;
+    found = 1'b0;
+    while (!completion_issued(n) && tries < 200) begin
+      waited = 0;
+      set_holds(1'b1, 1'b1);
+      repeat (2) @(posedge clk);
+      while (!awvalid && waited < 20_000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (awvalid && !awready && eu_dpi_classify(longint'(awaddr), 1) == n * 16 + AccCpl) begin
+        found = 1'b1;
+        return;
+      end
+      set_holds(1'b0, 1'b0);
+      waited = 0;
+      while (!(awvalid && awready) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      tries++;
+    end
+    set_holds(1'b0, 1'b0);
+  endtask
+
+  task automatic place_variant(input int phase, input int n, input int variant);
+    bit              ok;
+    int unsigned     rd_errors_before;
+    longint unsigned target;
+    longint          offset;
+    case (variant)
+      VarFetchCmd: begin
+        while (!(arvalid && eu_dpi_classify(longint'(araddr), 0) == n * 16 + AccFetch)) @(posedge clk);
+        abort_now(n, "with the descriptor read address held", 1'b0);
+        if (!arvalid || arready || ar_seen[n][AccFetch] != 0)
+          fail($sformatf("descriptor %0d: descriptor read address accepted before the abort", n));
+        repeat (20) @(posedge clk);
+        @(negedge clk);
+        hold_ar = 1'b0;
+      end
+      VarFetchEnd, VarFetchEnd + 1, VarFetchEnd + 2, VarFetchEnd + 3, VarFetchEnd + 4: begin
+        // The fetch span of descriptor 0 repeats exactly, with one read
+        // latency and no stalls, so the ABORT write is timed from the address.
+        automatic longint unsigned span = fetch_rlast_cycle[0] - fetch_ar_cycle[0];
+        while (ar_seen[n][AccFetch] == 0) @(posedge clk);
+        target = fetch_ar_cycle[n] + span + longint'(variant - VarFetchEnd);
+        while (cycle + 2 < target) @(posedge clk);
+        abort_now(n, $sformatf("%0d cycles after the last fetch beat", variant - VarFetchEnd), 1'b0);
+        offset = longint'(abort_at) - longint'(fetch_rlast_cycle[n]);
+        $display("descriptor %0d: fetch %0d cycles, ABORT write %0d cycles after the last fetch beat",
+                 n, fetch_rlast_cycle[n] - fetch_ar_cycle[n], offset);
+        if (fetch_rlast_cycle[n] == 0 || offset != longint'(variant - VarFetchEnd))
+          fail($sformatf("descriptor %0d: ABORT write %0d cycles after the last fetch beat, expected %0d",
+                         n, offset, variant - VarFetchEnd));
+        if (ar_seen[n][AccWin] + ar_seen[n][AccPmRd] != 0)
+          fail($sformatf("descriptor %0d: data read before the abort", n));
+      end
+      VarDrainAbort, VarDrainErr: begin
+        while (aw_seen[n][AccRec] == 0 && !completion_issued(n)) @(posedge clk);
+        @(negedge clk);
+        hold_b = 1'b1;
+        wait_drained(n, ok);
+        if (!ok) begin
+          @(negedge clk);
+          hold_b = 1'b0;
+          missed(n, "with the range pass drained and its responses held");
+          return;
+        end
+        if (variant == VarDrainAbort) begin
+          abort_now(n, $sformatf("with the range pass drained and %0d record writes held",
+                                 aw_pending.size()), 1'b1);
+          eu_dpi_note(phase, n, NoteAbort);
+          repeat (100) @(posedge clk);
+          @(negedge clk);
+          hold_b = 1'b0;
+        end else begin
+          automatic longint unsigned quiet_from = request_cycle;
+          if (b_err[n] != 0) fail($sformatf("descriptor %0d: error response before the drain", n));
+          $display("descriptor %0d: range pass drained at cycle %0d with %0d writes held", n, cycle,
+                   aw_pending.size());
+          @(negedge clk);
+          hold_b = 1'b0;
+          while (b_err[n] == 0 && !completion_issued(n)) @(posedge clk);
+          if (b_err[n] == 0 || request_cycle != quiet_from)
+            fail($sformatf("descriptor %0d: no record write error received in the drain", n));
+        end
+      end
+      VarFlushRdErr: begin
+        err_read_seen = 1'b0;
+        rd_errors_before = int'(u_mem.rd_errors);
+        while (!err_read_seen && !completion_issued(n)) @(posedge clk);
+        if (!err_read_seen) begin
+          missed(n, "with the failing read outstanding");
+          return;
+        end
+        abort_now(n, "with the failing cube read outstanding", 1'b1);
+        if (int'(u_mem.rd_errors) != rd_errors_before)
+          fail($sformatf("descriptor %0d: read error given before the abort", n));
+        eu_dpi_note(phase, n, NoteAbort);
+        while (int'(u_mem.rd_errors) == rd_errors_before && !completion_issued(n)) @(posedge clk);
+        if (completion_issued(n)) fail($sformatf("descriptor %0d: completion before the read error", n));
+        $display("descriptor %0d: read error response at cycle %0d, %0d cycles after the abort", n,
+                 cycle, cycle - abort_at);
+      end
+      VarCplCmd, VarCplData: begin
+        find_completion(n, ok);
+        if (!ok) begin
+          missed(n, "with the completion address held");
+          return;
+        end
+        if (variant == VarCplData) begin
+          automatic int waited = 0;
+          set_holds(1'b0, 1'b1);
+          while (!completion_issued(n) && waited < 1000) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (!completion_issued(n) || w_ahead() >= 0) begin
+            set_holds(1'b0, 1'b0);
+            missed(n, "with the completion data held");
+            return;
+          end
+          abort_now(n, $sformatf("with the completion data held, %0d beats owed", -w_ahead()), 1'b0);
+          if (w_ahead() >= 0) fail($sformatf("descriptor %0d: completion data accepted before the abort", n));
+        end else begin
+          abort_now(n, "with the completion address held", 1'b0);
+          if (!awvalid || completion_issued(n) ||
+              eu_dpi_classify(longint'(awaddr), 1) != n * 16 + AccCpl)
+            fail($sformatf("descriptor %0d: completion address accepted before the abort", n));
+        end
+        repeat (20) @(posedge clk);
+        set_holds(1'b0, 1'b0);
+      end
+      VarSnapHold: begin
+        while (aw_seen[n][AccSnap] == 0 && !completion_issued(n)) @(posedge clk);
+        set_holds(1'b1, 1'b1);
+        repeat (3000) @(posedge clk);
+        $display("descriptor %0d: write channels held for 3000 cycles from the first snapshot write, %0d reads accepted meanwhile",
+                 n, ar_seen[n][AccGather]);
+        set_holds(1'b0, 1'b0);
+      end
+      default: fail($sformatf("descriptor %0d: unknown variant %0d", n, variant));
     endcase
     eu_dpi_note(phase, n, NotePlaced);
   endtask
@@ -653,6 +1167,10 @@ module tb_top
         $display("abort while idle before descriptor %0d at cycle %0d", n, cycle);
         eu_dpi_note(phase, n, NotePlaced);
       end
+      if (variant_of(n) == VarFetchCmd) begin
+        @(negedge clk);
+        hold_ar = 1'b1;
+      end
       apb_write(RegProdIdx, 32'((n + 1) % size));
       apb_expect(RegProdIdx, 32'((n + 1) % size), "PROD_IDX");
       place_abort(phase, n, plan);
@@ -687,6 +1205,8 @@ module tb_top
     end
     $display("phase %0d: stepped ring done at cycle %0d", phase, cycle);
   endtask
+
+  `include "tb_random.svh"
 
   // ===========================================================================
   // Register checks
@@ -773,6 +1293,8 @@ module tb_top
     rst_n      = 1'b0;
     hold_ar    = 1'b0;
     hold_b     = 1'b0;
+    hold_aw    = 1'b0;
+    hold_w     = 1'b0;
     monitor_on = 1'b0;
     trace_on   = $test$plusargs("TRACE");
     if (!$value$plusargs("TEST=%s", test)) $fatal(1, "no +TEST=<case>");
@@ -785,6 +1307,7 @@ module tb_top
     wr_lat_min = int'(eu_dpi_knob("wr_lat_min"));
     wr_lat_max = int'(eu_dpi_knob("wr_lat_max"));
     stall_pct  = int'(eu_dpi_knob("stall_pct"));
+    port_on    = eu_dpi_knob("port_log") != 0;
     $display(
         "test %s seed %0d: %0d phases, budget %0d cycles, read latency %0d to %0d, stalls %0d%%",
         test, seed, phases, budget, rd_lat_min, rd_lat_max, stall_pct);
@@ -797,6 +1320,10 @@ module tb_top
       @(posedge clk);
       if (eu_dpi_knob("step") != 0) begin
         run_steps(phase);
+        continue;
+      end
+      if (eu_dpi_knob("random") != 0) begin
+        run_random(phase);
         continue;
       end
       start_ring(phase);
@@ -883,6 +1410,45 @@ module tb_top
         fail($sformatf("PERF_SAMPLES %0d, expected %0d", samples, eu_dpi_knob("perf_samples")));
       if (eu_dpi_knob("perf") == 1 && rate < 0.9)
         fail($sformatf("FFT input rate %.3f below 0.90", rate));
+    end
+
+    // Window-table load, first address to last data beat
+    if (eu_dpi_knob("win_limit") != 0) begin
+      for (int n = 0; n < eu_dpi_ring_count(0); n++) begin
+        automatic longint unsigned span = win_last_r[n] - win_first_ar[n] + 1;
+        if (ar_seen[n][AccWin] == 0 || r_done[n][AccWin] != ar_seen[n][AccWin]) begin
+          fail($sformatf("descriptor %0d: window table not read in full", n));
+          continue;
+        end
+        $display("WINDOW: descriptor %0d: %0d bursts, %0d cycles from the first address to the last data beat, limit %0d, read latency %0d",
+                 n, ar_seen[n][AccWin], span, eu_dpi_knob("win_limit"), rd_lat_min);
+        if (span > longint'(eu_dpi_knob("win_limit")))
+          fail($sformatf("window load of descriptor %0d takes %0d cycles, limit %0d", n, span,
+                         eu_dpi_knob("win_limit")));
+      end
+    end
+
+    // One instance's quarter of the frame; four instances run side by side
+    if (eu_dpi_knob("frame_ms_x100") != 0) begin
+      logic [31:0] samples;
+      logic [31:0] span;
+      logic [31:0] stall;
+      logic [31:0] job;
+      real         ms;
+      real         limit;
+      apb_read(RegPerfSamples, samples);
+      apb_read(RegPerfSpan, span);
+      apb_read(RegPerfStall, stall);
+      apb_read(RegPerfJob, job);
+      ms    = real'(job) / 425.0e3;
+      limit = real'(eu_dpi_knob("frame_ms_x100")) / 100.0;
+      $display("FRAME: job of 256 x 256 x 192, both passes: %0d cycles (samples %0d, span %0d, stall %0d), FFT input rate %.3f",
+               job, samples, span, stall, real'(samples) / (2.0 * real'(span)));
+      $display("FRAME: four instances finish the 1024 x 256 x 192 frame in %.2f ms at 425 MHz, limit %.1f ms",
+               ms, limit);
+      if (samples !== 32'(eu_dpi_knob("perf_samples")))
+        fail($sformatf("PERF_SAMPLES %0d, expected %0d", samples, eu_dpi_knob("perf_samples")));
+      if (ms > limit) fail($sformatf("frame time %.2f ms over %.1f ms", ms, limit));
     end
 
     $display(

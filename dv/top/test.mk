@@ -9,10 +9,13 @@ VERIF_SEED   ?= 1
 VERILATOR    ?= verilator
 
 MODEL_SRC    := dv/model/eu_mem.c dv/model/eu_model.c dv/model/eu_gen.c dv/model/eu_case.c
-MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h
+MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h dv/model/eu_case_corner.c \
+                dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c
 MODEL_CFLAGS := -O2 -Wall -Wextra -Iinclude -Idv/model
 TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
-TOP_TB_DEPS      := $(TOP_TB_SRC) dv/top/eu_regs.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
+TOP_TB_SRC       += $(addprefix dv/formal/,eu_fifo_sva.sv eu_rr_arb_sva.sv eu_rd_sva.sv eu_wr_sva.sv \
+                      eu_job_sva.sv)
+TOP_TB_DEPS      := $(TOP_TB_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
                 $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null) \
                 $(VERIF_RTL_F)
 
@@ -20,7 +23,9 @@ TOP_TESTS    := ca_small go_so fft_d32 fft_d512 partial_packed unaligned_start \
                 pass_select config_fail apb_regs reset_mid err_ring err_records \
                 abort_mid overflow snapshots edge_mirror edge_oneside ordered_modes \
                 slices scale_inv perf_aligned perf_unaligned perf_d512 edge_cut_self \
-                abort_err false_alarm abort_phases
+                abort_err false_alarm abort_phases doppler_wrap tie_sums overflow_tile \
+                abort_writes err_writes win_load abort_aw_held row_runs abort_window \
+                range_cross range_cross_both abort_states snap_hold
 
 .PHONY: model_selftest top-build $(addprefix top_,$(TOP_TESTS))
 
@@ -55,10 +60,10 @@ $(VERIF_LIB): $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) $(VERIF_EXTRA)
 
 $(VERIF_OBJ)/Vtb_top: $(TOP_TB_DEPS) $(VERIF_LIB)
 	@mkdir -p $(VERIF_OBJ)
-	$(VERILATOR) --binary --timing --assert -j 0 -Wno-fatal --timescale 1ns/1ps \
+	$(VERILATOR) --binary --timing --assert -j 3 -Wno-fatal --timescale 1ns/1ps \
 	  --x-initial unique --x-assign unique --top-module tb_top \
-	  -Mdir $(VERIF_OBJ) -o Vtb_top -f $(VERIF_RTL_F) -Idv/top \
-	  $(TOP_TB_SRC) $(abspath $(VERIF_LIB)) -CFLAGS -O2 -LDFLAGS -lm \
+	  -Mdir $(VERIF_OBJ) -o Vtb_top -f $(VERIF_RTL_F) -Idv/top $(COV_FLAGS) \
+	  $(TOP_TB_SRC) $(COV_TOP_SRCS) $(abspath $(VERIF_LIB)) -CFLAGS -O2 -LDFLAGS -lm \
 	  > $(VERIF_DIR)/build.log 2>&1 || (tail -40 $(VERIF_DIR)/build.log; exit 1)
 
 top-build: $(VERIF_OBJ)/Vtb_top
@@ -67,4 +72,41 @@ TESTS += $(addprefix top_,$(TOP_TESTS))
 
 $(addprefix top_,$(TOP_TESTS)): top_%: $(VERIF_OBJ)/Vtb_top
 	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)
+
+# =============================================================================
+# Constrained-random rings, one target per fixed seed
+# =============================================================================
+
+RANDOM_SEEDS := 1 2 3 4
+RANDOM_TESTS := $(addprefix top_random_,$(RANDOM_SEEDS))
+
+.PHONY: $(RANDOM_TESTS)
+
+TESTS += $(RANDOM_TESTS)
+
+$(RANDOM_TESTS): top_random_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=random +SEED=$* \
+	  +verilator+seed+$* +verilator+rand+reset+2 $(COV_RUN)
+
+# The window abort ring again from another random initial state, which once
+# exposed an estimator assertion that read stale list ranks outside a step
+.PHONY: top_abort_window_init2
+
+TESTS += top_abort_window_init2
+
+top_abort_window_init2: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=abort_window +SEED=$(VERIF_SEED) \
+	  +verilator+seed+2 +verilator+rand+reset+2 $(COV_RUN)
+
+# =============================================================================
+# Frame job, outside the test command
+# =============================================================================
+
+# One instance's quarter of a 1,024 x 256 x 192 frame with both passes, about
+# 6.5 M cycles, compared with the model like every other case.
+.PHONY: top_frame
+
+top_frame: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=frame +SEED=$(VERIF_SEED) \
 	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2
