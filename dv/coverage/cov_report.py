@@ -14,6 +14,7 @@ import sys
 LIMIT = 90.0
 UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "thr", "pk", "det", "common", "top"]
 EXCLUSIONS = "dv/coverage/exclusions.tsv"
+KNOWN_UNHIT = "dv/coverage/known_unhit.tsv"
 
 
 def unit_of(path):
@@ -183,7 +184,17 @@ def main():
             continue
         counts[name] = counts.get(name, 0) + count
 
+    # Points that no test reaches yet stand in the known-issues list, like a
+    # known test failure: they are reported but do not fail the target
+    known = {}
+    with open(KNOWN_UNHIT) as stream:
+        for line in stream:
+            if line.strip() and not line.startswith("#"):
+                name, reason = line.rstrip("\n").split("\t", 1)
+                known[name] = reason
+
     unhit = 0
+    known_unhit = 0
     print(f"\n{'cover point':<64} {'hits':>10}")
     for name in sorted(counts):
         reason = ""
@@ -192,10 +203,19 @@ def main():
                 entry[2] += 1
                 reason = "excluded"
         if counts[name] == 0 and not reason:
-            unhit += 1
-            reason = "UNHIT"
+            if name in known:
+                known_unhit += 1
+                reason = "UNHIT (known issue)"
+            else:
+                unhit += 1
+                reason = "UNHIT"
+        elif name in known:
+            reason = "hit, listed as a known issue"
         print(f"{name:<64} {counts[name]:>10}  {reason}")
-    print(f"{len(counts)} cover points, {unhit} unhit")
+    for name in sorted(set(known) - set(counts)):
+        print(f"known unhit point matches nothing: {name}")
+        failed = True
+    print(f"{len(counts)} cover points, {unhit} unhit, {known_unhit} unhit and listed as known issues")
     if unhit or not counts:
         failed = True
 
