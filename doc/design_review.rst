@@ -234,6 +234,7 @@ requirements and the plan alone. The findings are listed below.
        that still accepted one in that cycle would disagree with it by one
        burst and never go idle.
      - Low
-     - No client accepts a reservation while flush is high, and the read
-       engine withdraws only reservations that were not accepted.
+     - The read engine holds every reservation valid low while flush is
+       high, so no reservation handshake completes during a flush. eu_fft,
+       eu_ct and the snapshot gather also hold their ready low then.
      - top_abort_window, tb_ct flush_held_d512

@@ -18,7 +18,7 @@ tb_cfe_macros: TB_ARGS    = +jobs=40
 tb_cfe_macros:
 	@$(VERILATOR_TEST)
 
-# Reduced layout build: RefMax of 16 and a 64-point line
+# Reduced layout build: the sizes of EU_REDUCED (RefMax 8, 64-point lines)
 TESTS += tb_cfe_reduced
 
 tb_cfe_reduced: TB_TOP     = tb_cfe
