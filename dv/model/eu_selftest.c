@@ -345,8 +345,13 @@ static int model_dut(void) {
 static void test_cases(void) {
   for (unsigned i = 0; eu_case_name(i); i++) {
     const char *name = eu_case_name(i);
+    /* Cases with injected errors, resets or aborts, and cases whose own
+     * checks read what the testbench saw at the ports, cannot compare clean
+     * with the model standing in for the DUT */
     int faulty = strncmp(name, "err_", 4) == 0 || strcmp(name, "reset_mid") == 0 ||
-                 strcmp(name, "abort_mid") == 0 || strcmp(name, "abort_err") == 0;
+                 strcmp(name, "abort_mid") == 0 || strcmp(name, "abort_err") == 0 ||
+                 strcmp(name, "abort_writes") == 0 || strcmp(name, "abort_states") == 0 ||
+                 strcmp(name, "random") == 0 || strcmp(name, "overflow_tile") == 0;
     if (strncmp(name, "perf_", 5) == 0) continue;
     CHECK(eu_case_build(name, 1) == 0, "case %s does not build", name);
     printf("--- case %s: %u descriptors, budget %lld cycles\n", name, eu_case_ring_count(0),
