@@ -338,6 +338,19 @@ module tb_fft;
     if (rst_n && (in_fire != (in_valid && in_ready))) fail("in_fire_o differs from the handshake");
   end
 
+  // Input closed after the last pair of a pass
+  logic pass_last_taken;
+  int   pass_end_checks;
+
+  always @(posedge clk) begin
+    pass_last_taken <= rst_n && !flush && in_valid && in_ready && in_pair.last &&
+                       in_pair.tag.last_job;
+    if (rst_n && !flush && pass_last_taken) begin
+      pass_end_checks++;
+      if (in_ready) fail("input ready in the cycle after the last pair of a pass");
+    end
+  end
+
   // ===========================================================================
   // Channel-integration side
   // ===========================================================================
@@ -631,6 +644,7 @@ module tb_fft;
     out_checks     = 0;
     dc_checks      = 0;
     job_checks     = 0;
+    pass_end_checks = 0;
     in_gap_pct     = 0;
     out_stall_pct  = 0;
     dc_stall_pct   = 0;
@@ -736,7 +750,8 @@ module tb_fft;
 
     $display("%0d output, %0d Doppler-cube and %0d job checks, %0d errors", out_checks, dc_checks,
              job_checks, errors);
-    if (errors == 0 && out_checks > 10000 && dc_checks > 1000 && job_checks > 15)
+    if (errors == 0 && out_checks > 10000 && dc_checks > 1000 && job_checks > 15 &&
+        pass_end_checks > 15)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

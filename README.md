@@ -102,7 +102,24 @@ fixed seeds.
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit | `make synth` |
 | Standard-cell area per instance | at most 40,000 µm² | 32,421.5 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +363.3 ps | `make synth` |
-| Line and branch coverage of rtl/ | at least 90% each | @COVERAGE@ | `make coverage` |
+| Line and branch coverage of rtl/ | at least 90% each | 99.8% of lines, 98.6% of branches | `make coverage` |
+
+Coverage by unit, from the whole test suite, is listed below. Four
+exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| eu_job | 100.0% | 99.3% |
+| eu_rd | 100.0% | 91.0% |
+| eu_wr | 100.0% | 100.0% |
+| eu_ct | 99.7% | 99.4% |
+| eu_fft | 100.0% | 98.9% |
+| eu_nci | 100.0% | 99.7% |
+| eu_cfe | 100.0% | 100.0% |
+| eu_thr | 97.4% | 97.0% |
+| eu_pk | 100.0% | 100.0% |
+| eu_det | 100.0% | 98.7% |
+| common | 100.0% | 98.9% |
 
 The frame row was measured on the RTL before the area changes of eu_cfe,
 eu_fft, eu_rd and eu_wr; top_perf_aligned gives the same FFT input rate
@@ -146,6 +163,7 @@ below; each took the committed RTL of its day.
 |---|---|---|---|---|---|---|---|
 | eu_thr | full | 10,901 | 1,418.9 | +651.4 / +24.1 | +847.4 / +16.4 | 107 min | pass |
 | eu_job | full | 8,844 | 1,012.9 | +736.8 / +23.4 | +836.3 / +16.6 | 46 min | pass |
+| eu_det | full | 12,024 | 1,402.2 | +213.8 / +42.0 | +599.7 / +17.1 | 31 min | pass |
 
 Two checks of the synthesized netlist run outside the test command.
 `make gate_x` starts the make synth netlist from X in Icarus with the ASAP7
@@ -159,7 +177,7 @@ end.
 
 | Item | Reason |
 |---|---|
-| Layout not complete | `make pnr` has passed for eu_thr and eu_job only. eu_pk, eu_det, eu_ct, eu_nci, eu_rd, eu_wr and the reduced eu_cfe have not finished a run, at 45 to 110 minutes per unit on a shared machine. eu_thr was run before syn/dont_use.txt existed, with the platform's own list and without the hold margin, and must be run again. |
+| Layout not complete | `make pnr` has passed for eu_thr, eu_job and eu_det only. eu_pk, eu_ct, eu_nci, eu_rd, eu_wr and the reduced eu_cfe have not finished a run, at 45 to 110 minutes per unit on a shared machine. eu_thr was run before syn/dont_use.txt existed, with the platform's own list and without the hold margin, and must be run again. |
 | eu_fft not laid out | At a 64-point FFT eu_fft still has 62,228 cells, over the 40,000 that route here, because its four multiplier stages and twiddle tables do not shrink with the FFT size. It needs a smaller layout build of the multipliers, so `make pnr` fails on it. |
 | eu_cfe layout size | The reduced build uses RefMax 8, because at RefMax 16 eu_cfe has 53,925 cells. |
 | `make gate_sim` not run to the end | The Verilator build of the full netlist took about 70 CPU minutes and 8 GB before its compile, and was stopped to protect a layout run. |
