@@ -102,6 +102,7 @@ fixed seeds.
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit | `make synth` |
 | Standard-cell area per instance | at most 40,000 µm² | 32,421.5 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +363.3 ps | `make synth` |
+| make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
 | Line and branch coverage of rtl/ | at least 90% each | 99.8% of lines, 98.6% of branches | `make coverage` |
 
 Coverage by unit, from the whole test suite, is listed below. Four
@@ -169,7 +170,7 @@ Two checks of the synthesized netlist run outside the test command.
 `make gate_x` starts the make synth netlist from X in Icarus with the ASAP7
 cell models and checks that awvalid, wvalid, bready, arvalid, rready,
 pready, pslverr and irq are known through reset and for 64 cycles after it;
-it passed on the netlist of the RTL before the area changes. `make gate_sim`
+it passed on the make synth netlist whose figures are given above. `make gate_sim`
 runs top_ca_small on the netlist in Verilator; it has not been run to the
 end.
 
@@ -181,11 +182,10 @@ end.
 | eu_fft not laid out | At a 64-point FFT eu_fft still has 62,228 cells, over the 40,000 that route here, because its four multiplier stages and twiddle tables do not shrink with the FFT size. It needs a smaller layout build of the multipliers, so `make pnr` fails on it. |
 | eu_cfe layout size | The reduced build uses RefMax 8, because at RefMax 16 eu_cfe has 53,925 cells. |
 | `make gate_sim` not run to the end | The Verilator build of the full netlist took about 70 CPU minutes and 8 GB before its compile, and was stopped to protect a layout run. |
-| `make gate_x` on the old netlist | It passed on the netlist of the RTL before the area changes of eu_cfe, eu_fft, eu_rd and eu_wr, and has not been rerun since. |
 | Cover points not yet hit | Six abort and error points of narrow sequencer states (FetchCmd, Start, RangeDrain, CplCmd, CplData and a write error in RangeDrain) are listed in dv/coverage/known_unhit.tsv with their reasons. They need cycle-timed aborts from the ports. make coverage reports them and fails on any other unhit point. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2); deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
 | Random test limits | top_random_* never puts an abort and an error on the same descriptor (top_abort_err does), and about one planned abort per seed lands too late to take effect. |
 | False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4, so another seed could exceed 140. |
 | Frame figure | `make top_frame` was measured on the RTL before the area changes and takes about 25 minutes of wall time, so it is not in the test command. |
-| CI time on two cores | Not measured. On this 8-core machine under load from other builds, the test command took @CITIME@. |
+| CI time on two cores | Not measured. On this 8-core machine, with a layout running beside it, `.ci/run` took 34 minutes and 150 CPU minutes, of which make mutants alone reports 5,531 CPU seconds, so a two-core machine needs at least 75 minutes of the 120 allowed. |
 | Reference model scope | The Monte Carlo multiplier search and the reproduction of the Sum-CFAR paper's N = 32 comparison are in dv/stats and use the model's estimator, rather than being printed by the model program itself. |
