@@ -187,5 +187,5 @@ end.
 | Random test limits | top_random_* never puts an abort and an error on the same descriptor (top_abort_err does), and about one planned abort per seed lands too late to take effect. |
 | False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4, so another seed could exceed 140. |
 | Frame figure | `make top_frame` was measured on the RTL before the area changes and takes about 25 minutes of wall time, so it is not in the test command. |
-| CI time on two cores | Not measured. On this 8-core machine, with a layout running beside it, `.ci/run` took 34 minutes and 150 CPU minutes, of which make mutants alone reports 5,531 CPU seconds, so a two-core machine needs at least 75 minutes of the 120 allowed. |
+| CI time on two cores | Not measured. On this 8-core machine, with a layout running beside it, `.ci/run` took 32 minutes and 147 CPU minutes, of which make mutants alone reports 5,200 CPU seconds, so a two-core machine needs at least 74 minutes of the 120 allowed. |
 | Reference model scope | The Monte Carlo multiplier search and the reproduction of the Sum-CFAR paper's N = 32 comparison are in dv/stats and use the model's estimator, rather than being printed by the model program itself. |
