@@ -321,3 +321,51 @@ A frame of 1,024 bins, 256 chirps and 192 channels split into four
 Doppler-only jobs of 256 bins takes 6.3 million cycles per instance, 14.8 ms
 at 425 MHz at the full FFT rate and 16.4 ms at 90%. The four range-only
 jobs add about 0.2 ms each, plus about 2.8 µs per detection with snapshots.
+
+7. Reference model statistics
+=============================
+
+The reference model sets every CFAR multiplier as the Sum-CFAR paper does
+("A CFAR Algorithm Based on Summations Processing", section 3). Homogeneous
+trials of exponential cells are drawn, 100/Pfa of them at Pfa = 10^-4, and
+the multiplier s on the statistic Z is placed so that exactly the fraction
+Pfa of the trials gives x > s·Z. Z comes from eu_cfar_stat, the function
+that the DPI model uses for the comparison with the RTL. The search, the
+closed forms of the CA, GO, SO and OS detectors and the
+detection-probability estimate are in dv/model/eu_mc.c, and the programs
+below share them.
+
+==============  ==============  ==============================================
+Program         Make target     Result
+==============  ==============  ==============================================
+eu_report       model_report    Report, not a test: the multipliers at N = 32,
+                                the Sum_2 scale of the false-alarm test and the
+                                paper's N = 32 comparison
+stats_alpha     stats_alpha     OS multiplier within 10% of its closed form
+stats_compare   stats_compare   Rate of each multiplier on fresh windows, CA
+                                detection against its closed form
+stats_scale     stats_scale     Sum_2 scale in M and E, 60 to 140 false alarms
+                                in 10^6 fresh trials
+stats_fft       stats_fft       FFT error power against NumPy
+==============  ==============  ==============================================
+
+The comparison follows section 4 of the paper. Targets are Swerling I, so a
+cell under test exceeds a threshold T with probability exp(-T/(μ(1+σ))), and
+the detection probability is that value averaged over 200,000 reference
+windows. Eight adjacent cells of the window, at a random place, carry
+interference at 5 to 25 dB, or at the target's own power. The CFAR loss is
+the extra SNR that a detector needs for Pd = 0.5 against CA without
+interference. CFAR order 19 is not a multiple of the group size, so the
+Sum-n rows of that order use kn = 20, 20 and 24. The report takes about
+80 s of CPU time on one core.
+
+The report names the paper's best detector at 15 dB for each CFAR order,
+ranks the six detectors of order 19 in the paper's order, and puts the point
+where CCA overtakes every Sum-n at order 24 between 15 and 20 dB, where the
+paper gives 17 dB. Its losses without interference are within 0.1 dB of the
+paper's. Two figures differ. With 15 dB interference, CA is 8.2 dB from the
+best detector where the paper gives 5.6 dB. The model's CA loss against CA
+without interference is 5.6 dB at 10 dB interference and 9.6 dB at 15 dB,
+and the paper does not define its interference power further. Sum_8 at order
+19 is 3.8 dB from the best against the paper's 2.2 dB, because the model
+uses kn = 24 there. Window lengths 16 and 100 are not computed.

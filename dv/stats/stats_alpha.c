@@ -5,25 +5,14 @@
 #include <math.h>
 #include <stdio.h>
 
+#include "eu_mc.h"
 #include "eu_regs.h"
-#include "stats_mc.h"
 
 #define PFA       1e-4
 #define TRIALS    1000000ull
 #define TOLERANCE 0.10
 
 static int failures;
-
-/* ===========================================================================
- * Closed forms as functions of the multiplier alone
- * =========================================================================== */
-
-static double pfa_os(const unsigned *arg, double alpha) {
-  return stats_pfa_os(arg[0], arg[1], alpha);
-}
-static double pfa_ca(const unsigned *arg, double scale) { return stats_pfa_ca(arg[0], scale); }
-static double pfa_go(const unsigned *arg, double scale) { return stats_pfa_go(arg[0], scale); }
-static double pfa_so(const unsigned *arg, double scale) { return stats_pfa_so(arg[0], scale); }
 
 static void compare(const char *label, double monte_carlo, double closed) {
   double ratio = monte_carlo / closed;
@@ -38,18 +27,17 @@ static void compare(const char *label, double monte_carlo, double closed) {
  * =========================================================================== */
 
 static void os_ranks(unsigned cells, const unsigned *rank, unsigned count, uint64_t seed) {
-  stats_det_t det[4];
+  eu_mc_det_t det[4];
   double      scale[4];
 
   for (unsigned i = 0; i < count; i++) {
-    det[i] = (stats_det_t){EU_MODE_OS, cells / 2, 0, rank[i]};
+    det[i] = (eu_mc_det_t){EU_MODE_OS, cells / 2, 0, rank[i]};
   }
-  stats_mc_scales(det, count, PFA, TRIALS, seed, scale);
+  eu_mc_scales(det, count, PFA, TRIALS, seed, scale);
   for (unsigned i = 0; i < count; i++) {
-    unsigned arg[2] = {cells, rank[i]};
-    char     label[32];
+    char label[32];
     snprintf(label, sizeof(label), "OS N=%u k=%u", cells, rank[i]);
-    compare(label, scale[i], stats_solve(pfa_os, arg, PFA));
+    compare(label, scale[i], eu_mc_closed_scale(&det[i], PFA));
   }
 }
 
@@ -74,32 +62,31 @@ static void os_pairs(void) {
 enum { CA, GO, SO, OS, CM, CM_ALL, SUM_ALL, SUM2, SUM4, SUM8, MODES };
 
 static void every_mode(void) {
-  static const stats_det_t det[MODES] = {
+  static const eu_mc_det_t det[MODES] = {
       [CA] = {EU_MODE_CA, 16, 0, 0},       [GO] = {EU_MODE_GO, 16, 0, 0},
       [SO] = {EU_MODE_SO, 16, 0, 0},       [OS] = {EU_MODE_OS, 16, 0, 24},
       [CM] = {EU_MODE_CM, 16, 0, 24},      [CM_ALL] = {EU_MODE_CM, 16, 0, 32},
       [SUM_ALL] = {EU_MODE_SUM, 16, 1, 16}, [SUM2] = {EU_MODE_SUM, 16, 1, 8},
       [SUM4] = {EU_MODE_SUM, 16, 2, 4},    [SUM8] = {EU_MODE_SUM, 16, 3, 2},
   };
-  unsigned cells = 32, side = 16;
-  double   scale[MODES];
+  double scale[MODES];
 
-  stats_mc_scales(det, MODES, PFA, TRIALS, 7, scale);
+  eu_mc_scales(det, MODES, PFA, TRIALS, 7, scale);
 
   printf("\nEvery mode at N = 32, Pfa = %g, %llu trials\n", PFA, TRIALS);
   printf("  %-16s %12s %12s\n", "detector", "scale on Z", "alpha");
   for (unsigned i = 0; i < MODES; i++) {
     char name[32];
-    printf("  %-16s %12.6f %12.4f\n", stats_det_name(&det[i], name, sizeof(name)), scale[i],
-           stats_det_alpha(&det[i], scale[i]));
+    printf("  %-16s %12.6f %12.4f\n", eu_mc_det_name(&det[i], name, sizeof(name)), scale[i],
+           eu_mc_det_alpha(&det[i], scale[i]));
   }
 
   printf("\nMean-level multipliers on Z against their closed forms\n");
   printf("  %-16s %12s %12s %8s\n", "detector", "Monte Carlo", "closed form", "ratio");
-  compare("CA", scale[CA], stats_solve(pfa_ca, &cells, PFA));
-  compare("GO", scale[GO], stats_solve(pfa_go, &side, PFA));
-  compare("SO", scale[SO], stats_solve(pfa_so, &side, PFA));
-  compare("OS k=24", scale[OS], stats_solve(pfa_os, (const unsigned[]){32, 24}, PFA));
+  compare("CA", scale[CA], eu_mc_closed_scale(&det[CA], PFA));
+  compare("GO", scale[GO], eu_mc_closed_scale(&det[GO], PFA));
+  compare("SO", scale[SO], eu_mc_closed_scale(&det[SO], PFA));
+  compare("OS k=24", scale[OS], eu_mc_closed_scale(&det[OS], PFA));
 
   /* Same trials, so the uncensored ordered modes must give the CA value exactly */
   if (scale[CM_ALL] != scale[CA] || scale[SUM_ALL] != scale[CA]) {

@@ -6,8 +6,8 @@
 #include <stdint.h>
 #include <stdio.h>
 
+#include "eu_mc.h"
 #include "eu_model.h"
-#include "stats_mc.h"
 
 #define FULL_SCALE  32767.0
 #define UNITY       32768u
@@ -40,10 +40,10 @@ static void emit(FILE *out, const char *name, double freq, unsigned log2d, const
  * Stimulus
  * =========================================================================== */
 
-static void tone(FILE *out, stats_rng_t *rng, unsigned log2d, double freq) {
+static void tone(FILE *out, eu_rng_t *rng, unsigned log2d, double freq) {
   uint32_t x[512];
   unsigned d     = 1u << log2d;
-  double   phase = 2.0 * M_PI * stats_rng_uniform(rng);
+  double   phase = 2.0 * M_PI * eu_mc_uniform(rng);
 
   for (unsigned m = 0; m < d; m++) {
     double angle = 2.0 * M_PI * freq * m / d + phase;
@@ -53,13 +53,13 @@ static void tone(FILE *out, stats_rng_t *rng, unsigned log2d, double freq) {
 }
 
 /* Uniform in the full-scale disc, or full-scale magnitude with random phase */
-static void noise(FILE *out, stats_rng_t *rng, unsigned log2d, int constant_modulus) {
+static void noise(FILE *out, eu_rng_t *rng, unsigned log2d, int constant_modulus) {
   uint32_t x[512];
   unsigned d = 1u << log2d;
 
   for (unsigned m = 0; m < d; m++) {
-    double radius = constant_modulus ? 1.0 : sqrt(stats_rng_uniform(rng));
-    double angle  = 2.0 * M_PI * stats_rng_uniform(rng);
+    double radius = constant_modulus ? 1.0 : sqrt(eu_mc_uniform(rng));
+    double angle  = 2.0 * M_PI * eu_mc_uniform(rng);
     long   i      = lround(FULL_SCALE * radius * cos(angle));
     long   q      = lround(FULL_SCALE * radius * sin(angle));
     x[m]          = pack(i, q);
@@ -68,14 +68,14 @@ static void noise(FILE *out, stats_rng_t *rng, unsigned log2d, int constant_modu
 }
 
 int main(int argc, char **argv) {
-  stats_rng_t rng;
+  eu_rng_t rng;
   FILE       *out = argc > 1 ? fopen(argv[1], "w") : stdout;
 
   if (!out) {
     perror("stats_fft");
     return 2;
   }
-  stats_rng_seed(&rng, 2024);
+  eu_rng_seed(&rng, 2024);
 
   for (unsigned log2d = 5; log2d <= 9; log2d++) {
     double d      = (double)(1u << log2d);

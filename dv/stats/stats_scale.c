@@ -6,9 +6,10 @@
 #include <stdio.h>
 #include <stdlib.h>
 
+#include "eu_gen.h"
+#include "eu_mc.h"
 #include "eu_model.h"
 #include "eu_regs.h"
-#include "stats_mc.h"
 
 #define TRIAL_SEED 1
 #define CHECK_SEED 2
@@ -30,25 +31,25 @@ static int exceeds(uint32_t x, uint64_t z, uint32_t m, uint32_t e) {
 
 /* Also returns the conditional false-alarm probability exp(-s·Z/mean) averaged
  * over the trials, which estimates the true rate far more tightly than the count. */
-static unsigned check_alarms(const stats_det_t *det, uint32_t m, uint32_t e, uint64_t trials,
+static unsigned check_alarms(const eu_mc_det_t *det, uint32_t m, uint32_t e, uint64_t trials,
                              unsigned *mismatches, double *rate) {
   double      scale = ldexp((double)m, (int)e - 26);
   double      sum   = 0.0;
-  stats_rng_t rng;
+  eu_rng_t rng;
   uint32_t    lead[64], lag[64];
   unsigned    alarms = 0;
 
   *mismatches = 0;
-  stats_rng_seed(&rng, CHECK_SEED);
+  eu_rng_seed(&rng, CHECK_SEED);
   for (uint64_t t = 0; t < trials; t++) {
-    uint32_t x = stats_rng_cell(&rng, STATS_NOISE_MEAN);
-    for (unsigned j = 0; j < det->p; j++) lead[j] = stats_rng_cell(&rng, STATS_NOISE_MEAN);
-    for (unsigned j = 0; j < det->p; j++) lag[j] = stats_rng_cell(&rng, STATS_NOISE_MEAN);
-    uint64_t z        = stats_det_stat(det, lead, lag);
+    uint32_t x = eu_mc_cell(&rng, EU_MC_NOISE_MEAN);
+    for (unsigned j = 0; j < det->p; j++) lead[j] = eu_mc_cell(&rng, EU_MC_NOISE_MEAN);
+    for (unsigned j = 0; j < det->p; j++) lag[j] = eu_mc_cell(&rng, EU_MC_NOISE_MEAN);
+    uint64_t z        = eu_mc_det_stat(det, lead, lag);
     int      decision = eu_cfar_decide(x, z, m, e);
     if (decision != exceeds(x, z, m, e)) (*mismatches)++;
     alarms += decision;
-    sum += exp(-scale * (double)z / STATS_NOISE_MEAN);
+    sum += exp(-scale * (double)z / EU_MC_NOISE_MEAN);
   }
   *rate = sum / (double)trials;
   return alarms;
@@ -60,7 +61,7 @@ static unsigned check_alarms(const stats_det_t *det, uint32_t m, uint32_t e, uin
 
 /* Arguments: MODE P NLOG2 K [PFA], defaults Sum_2 with P = 16 and k = 8 */
 int main(int argc, char **argv) {
-  stats_det_t det = {EU_MODE_SUM, 16, 1, 8};
+  eu_mc_det_t det = {EU_MODE_SUM, 16, 1, 8};
   double      pfa = 1e-4;
   char        name[32];
   uint32_t    m, e;
@@ -68,7 +69,7 @@ int main(int argc, char **argv) {
   double      rate;
 
   if (argc >= 5) {
-    det = (stats_det_t){(unsigned)atoi(argv[1]), (unsigned)atoi(argv[2]),
+    det = (eu_mc_det_t){(unsigned)atoi(argv[1]), (unsigned)atoi(argv[2]),
                         (unsigned)atoi(argv[3]), (unsigned)atoi(argv[4])};
   }
   if (argc >= 6) pfa = atof(argv[5]);
@@ -78,16 +79,13 @@ int main(int argc, char **argv) {
   }
   uint64_t trials = (uint64_t)llround(100.0 / pfa);
 
-  double scale = stats_mc_scale(&det, pfa, trials, TRIAL_SEED);
-  if (stats_quantize(scale, &m, &e) != 0) {
-    printf("scale %.6f does not fit M·2^(E-26)\nTEST FAILED\n", scale);
-    return 1;
-  }
+  double scale = eu_mc_scale(&det, pfa, trials, TRIAL_SEED);
+  eu_scale(scale, &m, &e);
   double quantized = ldexp((double)m, (int)e - 26);
 
   printf("detector   %s, P = %u per side, Pfa = %g, %llu trials\n",
-         stats_det_name(&det, name, sizeof(name)), det.p, pfa, (unsigned long long)trials);
-  printf("alpha      %.6f\n", stats_det_alpha(&det, scale));
+         eu_mc_det_name(&det, name, sizeof(name)), det.p, pfa, (unsigned long long)trials);
+  printf("alpha      %.6f\n", eu_mc_det_alpha(&det, scale));
   printf("scale      %.8f\n", scale);
   printf("scale_m    %u (0x%04X)\n", m, m);
   printf("scale_e    %u\n", e);

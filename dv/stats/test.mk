@@ -1,10 +1,10 @@
 # =============================================================================
-# test.mk : model accuracy and CFAR statistics tests
+# test.mk : model accuracy, CFAR statistics and the model report
 # =============================================================================
 
 STATS_DIR    := $(BUILD)/stats
 STATS_CFLAGS := -O2 -Wall -Wextra -Werror -Iinclude -Idv/model -Idv/stats
-STATS_LIBSRC := dv/stats/stats_mc.c dv/model/eu_model.c dv/model/eu_mem.c
+STATS_LIBSRC := dv/model/eu_mc.c dv/model/eu_model.c dv/model/eu_mem.c dv/model/eu_gen.c
 
 # A rule sets STATS_PROG and optionally STATS_RUN, the command that checks it
 STATS_BUILD = mkdir -p $(STATS_DIR) && gcc $(STATS_CFLAGS) -o $(STATS_DIR)/$(STATS_PROG) \
@@ -34,3 +34,15 @@ stats_scale: STATS_PROG = stats_scale
 stats_scale: STATS_RUN  = $(STATS_DIR)/stats_scale 5 16 1 8
 stats_scale:
 	@$(STATS_TEST)
+
+# =============================================================================
+# Model report
+# =============================================================================
+
+# Printed for reading, not checked, so it is not one of the tests
+.PHONY: model_report
+
+model_report:
+	@mkdir -p $(BUILD)/model_report
+	gcc $(STATS_CFLAGS) -o $(BUILD)/model_report/eu_report dv/model/eu_report.c $(STATS_LIBSRC) -lm
+	set -o pipefail; $(BUILD)/model_report/eu_report | tee $(BUILD)/model_report/report.txt
