@@ -278,7 +278,11 @@ ready three cycles after the CUT's step.
 
 eu_thr compares x·2^26 with M·Z·2^E exactly, so no scaling of the power
 map by a power of two can change a decision. The margin is formed from
-leading-one positions and a 32-entry table.
+leading-one positions and a 32-entry table. Because Lq(x) is at most 7,930
+for a 31-bit cell and Lq(M·Z) at most 13,818 for the 54-bit product, the
+difference stays within [-15,098, 14,586] for every exponent, so the margin
+always fits its 16 bits and the clip of the specification is never needed.
+An assertion in eu_thr checks the bound.
 
 6. Budgets
 ==========

@@ -248,22 +248,23 @@ module eu_thr
 
   localparam int unsigned MarginCalcW = LogW + 3;
 
-  logic   [MarginW-1:0] margin;
-  logic                 candidate;
-  entry_t               entry;
+  // The margin is not clipped because the difference cannot leave 16 bits.
+  // Lq(x) is at most 256*(PowerW-1)+250 and Lq(M*Z) at most
+  // 256*(ProductW-1)+250, so with E from 0 to 31 the difference lies in
+  // [-15098, 14586] (margin_in_bound below).
+
+  logic signed [MarginCalcW-1:0] diff;
+  logic        [    MarginW-1:0] margin;
+  logic                          candidate;
+  entry_t                        entry;
 
   always_comb begin
-    logic signed [MarginCalcW-1:0] diff;
     diff = $signed({3'b0, s4_log_cell_q}) - $signed({3'b0, s4_log_product_q}) -
         ($signed(MarginCalcW'(s4_expo_q)) <<< 8) + $signed(MarginCalcW'(ScaleBias * 256));
     if (s4_q.power == '0) begin
       margin = 16'h8000;
     end else if (s4_product_zero_q) begin
       margin = 16'h7FFF;
-    end else if (diff > $signed(MarginCalcW'(32767))) begin
-      margin = 16'h7FFF;
-    end else if (diff < -$signed(MarginCalcW'(32768))) begin
-      margin = 16'h8000;
     end else begin
       margin = diff[MarginW-1:0];
     end
@@ -390,7 +391,10 @@ module eu_thr
 
 `ifdef SYNTHESIS
   logic unused_checks;
-  assign unused_checks = ^{queue_ready, queue_count};
+  assign unused_checks = ^{queue_ready, queue_count, diff[MarginCalcW-1:MarginW]};
+`else
+  localparam int MarginHigh = 256 * (PowerW - 1) + 250 + 256 * ScaleBias;
+  localparam int MarginLow = -(256 * (ProductW - 1) + 250) - 256 * ((2 ** ExpW) - 1 - ScaleBias);
 `endif
 
   `EU_ASSERT_KNOWN(in_valid_known, in_valid_i)
@@ -404,5 +408,10 @@ module eu_thr
   `EU_ASSERT(pop_has_credit, (queue_pop || queue_skip) |-> (pending_q != '0))
   `EU_ASSERT(doppler_idx_in_range, accept && !range_pass_i |-> (in_i.idx < RangeW'(MaxChirps)))
   `EU_ASSERT(doppler_two_sided, accept && !range_pass_i |-> (in_i.side == SIDE_BOTH))
+  `EU_ASSERT_INIT(margin_bound_fits,
+                  (MarginHigh < 2 ** (MarginW - 1)) && (MarginLow >= -(2 ** (MarginW - 1))))
+  `EU_ASSERT(
+      margin_in_bound,
+      s4_valid_q && (s4_q.power != '0) && !s4_product_zero_q |-> (int'(diff) <= MarginHigh) && (int'(diff) >= MarginLow))
 
 endmodule
