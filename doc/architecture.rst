@@ -99,9 +99,9 @@ packed together. Bursts are arbitrated round-robin among clients with a
 reserved burst. A FIFO of 32 entries (client, lanes skipped in the first and
 last beats, address) routes returning data and names the address of an
 error. R beats go straight into the packer, which holds up to three
-elements per client. The desc and row clients fetch one run and the gather
-client walks two dimensions, so their burst generators keep only the state
-they use.
+elements per client. The desc, window and row clients fetch one run and
+the gather client walks two dimensions, so their burst generators keep only
+the state they use.
 
 =========  ========  ===============================================
 Client     Unit      Use

@@ -339,7 +339,7 @@ module tb_rd;
     command.runs2   = ChanCntW'(coin(30) ? 1 : 1 + $urandom % 3);
     command.stride1 = 4 * ($urandom % 4096);
     command.stride2 = 4 * ($urandom % 32768);
-    if (command.run_elems > 300 || client == RdDesc || client == RdRow) begin
+    if (command.run_elems > 300 || client == RdDesc || client == RdWindow || client == RdRow) begin
       command.runs1 = 1;
       command.runs2 = 1;
     end
