@@ -77,3 +77,8 @@ export MACRO_PLACE_HALO  = 2 2
 # Hold is repaired with 20 ps to spare, because the routed parasitics move hold
 # slack after the repair that follows global routing.
 export HOLD_SLACK_MARGIN = 20
+
+# Input paths need the clock insertion delay as hold padding, which can take
+# more buffers than the resizer's default budget (see hold_budget.tcl).
+export PRE_CTS_TCL          = $(EU_ROOT)/syn/pnr/hold_budget.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(EU_ROOT)/syn/pnr/hold_budget.tcl
