@@ -8,6 +8,15 @@ VVP      ?= vvp
 GATE_DIR     ?= $(abspath $(BUILD))/gate
 GATE_NETLIST ?= $(abspath $(BUILD))/synth/eu_top.v
 GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+GATE_FLOPS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_*.v)
+GATE_SIM_CELLS = $(filter-out $(GATE_FLOPS),$(GATE_CELLS)) $(abspath syn/gate/asap7_flops.v)
+
+# Verilator build of the flat netlist, about 260,000 cells. Coverage and the
+# checkers bound into the RTL units are left out, because the units' internal
+# signals no longer exist. Light C++ optimisation and small split functions
+# keep the compile within a few GB; two compile jobs at most.
+GATE_SIM_FLAGS = --build-jobs 2 --verilate-jobs 1 --output-split 8000 --output-split-cfuncs 1000 \
+                 -Wno-lint -Wno-style -CFLAGS -O0
 
 .PHONY: gate_sim gate_x gate-inputs
 
@@ -18,13 +27,16 @@ gate-inputs:
 	@test -n "$(GATE_CELLS)" || { echo "no ASAP7 RVT cell models in $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@printf '%s\n' $(GATE_NETLIST) $(GATE_CELLS) $(abspath $(MACROS)) > $(GATE_DIR)/gate.f
+	@printf '%s\n' $(GATE_NETLIST) $(GATE_SIM_CELLS) $(abspath $(MACROS)) > $(GATE_DIR)/gate_sim.f
 
 # One top-level test on the netlist, with the testbench of the RTL tests.
 # The cell models' specify blocks are ignored, so the netlist runs with zero
 # delay and the flops start from random state.
 gate_sim: gate-inputs
-	@$(MAKE) --no-print-directory top_ca_small VERIF_RTL_F=$(GATE_DIR)/gate.f \
-	  VERIF_DIR=$(GATE_DIR)/verif BUILD=$(GATE_DIR)
+	syn/gate/flop_check.py $(GATE_NETLIST)
+	@$(MAKE) --no-print-directory top_ca_small VERIF_RTL_F=$(GATE_DIR)/gate_sim.f \
+	  VERIF_DIR=$(GATE_DIR)/verif BUILD=$(GATE_DIR) COVERAGE=0 TOP_BIND_SRC= \
+	  TOP_BUILD_FLAGS="$(GATE_SIM_FLAGS)"
 
 # Icarus keeps every flop and macro word at X until reset reaches it
 gate_x: gate-inputs

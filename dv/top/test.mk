@@ -13,9 +13,13 @@ MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h dv/model/eu_case_corn
                 dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c
 MODEL_CFLAGS := -O2 -Wall -Wextra -Iinclude -Idv/model
 TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
-TOP_TB_SRC       += $(addprefix dv/formal/,eu_fifo_sva.sv eu_rr_arb_sva.sv eu_rd_sva.sv eu_wr_sva.sv \
+
+# Checkers bound into the RTL units, left out of the gate-level build
+TOP_BIND_SRC     := $(addprefix dv/formal/,eu_fifo_sva.sv eu_rr_arb_sva.sv eu_rd_sva.sv eu_wr_sva.sv \
                       eu_job_sva.sv)
-TOP_TB_DEPS      := $(TOP_TB_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
+TOP_BUILD_FLAGS  := -j 3 -CFLAGS -O2
+
+TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
                 $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null) \
                 $(VERIF_RTL_F)
 
@@ -60,10 +64,10 @@ $(VERIF_LIB): $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) $(VERIF_EXTRA)
 
 $(VERIF_OBJ)/Vtb_top: $(TOP_TB_DEPS) $(VERIF_LIB)
 	@mkdir -p $(VERIF_OBJ)
-	$(VERILATOR) --binary --timing --assert -j 3 -Wno-fatal --timescale 1ns/1ps \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	  --x-initial unique --x-assign unique --top-module tb_top \
 	  -Mdir $(VERIF_OBJ) -o Vtb_top -f $(VERIF_RTL_F) -Idv/top $(COV_FLAGS) \
-	  $(TOP_TB_SRC) $(COV_TOP_SRCS) $(abspath $(VERIF_LIB)) -CFLAGS -O2 -LDFLAGS -lm \
+	  $(TOP_TB_SRC) $(TOP_BIND_SRC) $(COV_TOP_SRCS) $(abspath $(VERIF_LIB)) $(TOP_BUILD_FLAGS) -LDFLAGS -lm \
 	  > $(VERIF_DIR)/build.log 2>&1 || (tail -40 $(VERIF_DIR)/build.log; exit 1)
 
 top-build: $(VERIF_OBJ)/Vtb_top
