@@ -11,11 +11,13 @@ GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/a
 GATE_FLOPS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_*.v)
 GATE_SIM_CELLS = $(filter-out $(GATE_FLOPS),$(GATE_CELLS)) $(abspath syn/gate/asap7_flops.v)
 
-# Verilator build of the flat netlist, about 260,000 cells. Coverage and the
+# Verilator build of the netlist, about 260,000 cells. Coverage and the
 # checkers bound into the RTL units are left out, because the units' internal
-# signals no longer exist. Light C++ optimisation and small split functions
-# keep the compile within a few GB; two compile jobs at most.
-GATE_SIM_FLAGS = --build-jobs 2 --verilate-jobs 1 --output-split 8000 --output-split-cfuncs 1000 \
+# signals no longer exist. Verilator stays resident (about 5.3 GB) while it
+# compiles, so the C++ is compiled one group of files at a time and without
+# optimisation, which keeps the peak near 6 GB.
+GATE_SIM_FLAGS = --build-jobs 1 --verilate-jobs 1 --output-groups 8 \
+                 --output-split 8000 --output-split-cfuncs 1000 \
                  -Wno-lint -Wno-style -CFLAGS -O0
 
 .PHONY: gate_sim gate_x gate-inputs
