@@ -4,10 +4,10 @@
 
 // These replace the platform's sequential cell models in make gate_sim only.
 // The platform models build each flop from two UDPs and a timing notifier,
-// which Verilator turns into a separate trigger per flop and about three times
-// the generated code. The function is the Liberty one (QN = !D at the clock
-// edge). Simulation is two-state, so X handling is left to make gate_x, which
-// keeps the platform models.
+// which Verilator turns into a trigger per flop. On the eu_job netlist they
+// gave three times the C++ and a run fifteen times slower. The function is the
+// Liberty one (QN = !D at the clock edge). Simulation is two-state, so X
+// handling is left to make gate_x, which keeps the platform models.
 
 `timescale 1ns / 10ps
 
