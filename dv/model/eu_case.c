@@ -14,7 +14,7 @@
 #include "eu_regs.h"
 
 #define MAX_PHASES   2
-#define MAX_JOBS     64
+#define MAX_JOBS     256
 #define MAX_INJECT   16
 #define MAX_KNOBS    24
 #define MAX_WATCH    8
@@ -1287,6 +1287,7 @@ static void case_abort_err(void) {
 #include "eu_case_random.c"
 #include "eu_case_review.c"
 #include "eu_case_cover.c"
+#include "eu_case_sweep.c"
 
 typedef struct {
   const char *name;
@@ -1315,7 +1316,8 @@ static const case_entry_t cases[] = {
     {"abort_aw_held", case_abort_aw_held}, {"row_runs", case_row_runs},
     {"abort_window", case_abort_window},
     {"range_cross", case_range_cross},     {"range_cross_both", case_range_cross_both},
-    {"abort_states", case_abort_states},   {"snap_hold", case_snap_hold}};
+    {"abort_states", case_abort_states},   {"snap_hold", case_snap_hold},
+    {"abort_sweep", case_abort_sweep},     {"err_last_write", case_err_last_write}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

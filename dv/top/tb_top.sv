@@ -254,7 +254,7 @@ module tb_top
   // Every handshake is attributed to a job and one of its buffers. Read and
   // write bursts are tracked until their last beat and their response, so the
   // completion write can be checked against everything else of the job.
-  localparam int MaxJobs = 64;
+  localparam int MaxJobs = 256;
   localparam longint unsigned StepLimit = 200_000;
 
   bit          monitor_on;
@@ -1207,6 +1207,7 @@ module tb_top
   endtask
 
   `include "tb_random.svh"
+  `include "tb_sweep.svh"
 
   // ===========================================================================
   // Register checks
@@ -1318,6 +1319,10 @@ module tb_top
     for (int phase = 0; phase < phases; phase++) begin
       // A fresh clock edge for the first APB access of the phase (see run_steps)
       @(posedge clk);
+      if (eu_dpi_knob("sweep") != 0) begin
+        run_sweep(phase);
+        continue;
+      end
       if (eu_dpi_knob("step") != 0) begin
         run_steps(phase);
         continue;
@@ -1456,11 +1461,10 @@ module tb_top
         u_mem.rd_bursts, u_mem.rd_peak, u_mem.wr_bursts, u_mem.wr_peak, u_mem.rd_errors,
         u_mem.wr_errors);
     $display("test %s seed %0d finished at cycle %0d with %0d errors", test, seed, cycle, errors);
-    if (errors != 0) begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
-    $display("TEST PASSED");
+    // A failing test ends with $finish rather than $fatal, so that its
+    // coverage data is still written for make coverage
+    if (errors != 0) $display("TEST FAILED");
+    else $display("TEST PASSED");
     $finish;
   end
 

@@ -10,7 +10,8 @@ VERILATOR    ?= verilator
 
 MODEL_SRC    := dv/model/eu_mem.c dv/model/eu_model.c dv/model/eu_gen.c dv/model/eu_case.c
 MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h dv/model/eu_case_corner.c \
-                dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c
+                dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c \
+                dv/model/eu_case_sweep.c
 MODEL_CFLAGS := -O2 -Wall -Wextra -Iinclude -Idv/model
 TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
 
@@ -19,7 +20,7 @@ TOP_BIND_SRC     := $(addprefix dv/formal/,eu_fifo_sva.sv eu_rr_arb_sva.sv eu_rd
                       eu_job_sva.sv)
 TOP_BUILD_FLAGS  := -j 3 -CFLAGS -O2
 
-TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
+TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh dv/top/tb_sweep.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
                 $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null) \
                 $(VERIF_RTL_F)
 
@@ -29,7 +30,8 @@ TOP_TESTS    := ca_small go_so fft_d32 fft_d512 partial_packed unaligned_start \
                 slices scale_inv perf_aligned perf_unaligned perf_d512 edge_cut_self \
                 abort_err false_alarm abort_phases doppler_wrap tie_sums overflow_tile \
                 abort_writes err_writes win_load abort_aw_held row_runs abort_window \
-                range_cross range_cross_both abort_states snap_hold
+                range_cross range_cross_both abort_states snap_hold \
+                abort_sweep err_last_write
 
 .PHONY: model_selftest top-build $(addprefix top_,$(TOP_TESTS))
 
