@@ -184,8 +184,8 @@ def main():
             continue
         counts[name] = counts.get(name, 0) + count
 
-    # Points that no test reaches yet stand in the known-issues list, like a
-    # known test failure: they are reported but do not fail the target
+    # A point listed as not yet reached is named as such, and fails like any
+    # other unhit point
     known = {}
     with open(KNOWN_UNHIT) as stream:
         for line in stream:
@@ -210,13 +210,14 @@ def main():
                 unhit += 1
                 reason = "UNHIT"
         elif name in known:
-            reason = "hit, listed as a known issue"
+            reason = "hit, still listed as unhit"
+            failed = True
         print(f"{name:<64} {counts[name]:>10}  {reason}")
     for name in sorted(set(known) - set(counts)):
         print(f"known unhit point matches nothing: {name}")
         failed = True
-    print(f"{len(counts)} cover points, {unhit} unhit, {known_unhit} unhit and listed as known issues")
-    if unhit or not counts:
+    print(f"{len(counts)} cover points, {unhit + known_unhit} unhit, {known_unhit} of them listed as known issues")
+    if unhit or known_unhit or not counts:
         failed = True
 
     for kind, entries in (("line", line_excl), ("point", point_excl)):
