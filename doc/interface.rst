@@ -227,7 +227,13 @@ ABORT written during the fetch or validation           No flush is needed. The d
                                                        validation, otherwise with ABORTED, and
                                                        makes no data access.
 ABORT written after the completion write is issued     No effect. The descriptor completes with
-                                                       the code it already had.
+                                                       the code it already had. The write is
+                                                       issued up to four cycles before its
+                                                       address or first data beat is presented,
+                                                       so an ABORT whose APB handshake falls in
+                                                       those four cycles can go either way. One
+                                                       that falls earlier ends the job with
+                                                       ABORTED, or AXI after an error.
 ABORT written again during a flush                     No effect.
 Hardware sets an IRQ_STATUS bit in the cycle that      The bit stays set.
 software clears it

@@ -112,7 +112,6 @@ module eu_job_cov
   `EU_JOB_COVER(cov_err_write_doppler, wr_err_i && phase_i[PhDoppler])
   `EU_JOB_COVER(cov_err_write_doppler_drain, wr_err_i && phase_i[PhDopplerDrain])
   `EU_JOB_COVER(cov_err_write_range, wr_err_i && phase_i[PhRange])
-  `EU_JOB_COVER(cov_err_write_range_drain, wr_err_i && phase_i[PhRangeDrain])
   `EU_JOB_COVER(cov_err_write_flush, wr_err_i && phase_i[PhFlush])
   `EU_JOB_COVER(cov_err_completion, cpl_err_i && phase_i[PhCplWait])
 

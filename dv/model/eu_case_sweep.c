@@ -12,6 +12,11 @@
 #define SWEEP_PASS  4 /* cycles after the fetch address, around the pass change */
 #define SWEEP_ERR   5 /* error responses on the last record writes */
 
+/* An ABORT whose APB handshake falls in the last four cycles before the
+ * completion write appears on AW or W may be taken or ignored, because the
+ * write is issued inside the block that many cycles earlier */
+#define EU_CPL_ISSUE_LEAD 4
+
 /* Events of a swept descriptor, as in tb_top */
 #define EV_SWEEP_ABORT     0
 #define EV_SWEEP_PREV_CPLB 1
@@ -172,8 +177,8 @@ static void sweep_judge(unsigned n) {
   else if (at < e[EV_SWEEP_FETCH]) where = "between descriptors", either = 1;
   else if (at <= e[EV_SWEEP_FETCH_END]) where = "descriptor fetch";
   else if (at <= dop) where = "Doppler pass";
-  else if (at < cpl - 1) where = "range pass or its drain";
-  else if (at < cpl) where = "cycle before the completion write", either = 1;
+  else if (at < cpl - EU_CPL_ISSUE_LEAD) where = "range pass or its drain";
+  else if (at < cpl) where = "last cycles before the completion write", either = 1;
   else where = "completion issued";
   snprintf(W.outcome[n], sizeof(W.outcome[n]), "%s", where);
 
