@@ -18,6 +18,23 @@ YOSYS     ?= yosys
 export BUILD
 
 # =============================================================================
+# Compiler cache
+# =============================================================================
+
+# Verilator's generated makefiles put OBJCACHE before every compile. The cache
+# is shared by every build of this checkout, mutant copies included, and the
+# base directory makes their paths relative, so equal files hit across copies.
+# Generated headers are only seconds old when they are compiled, so their
+# time stamps are not checked; their contents still are.
+OBJCACHE          ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR    ?= $(CURDIR)
+CCACHE_NOHASHDIR  ?= 1
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_SLOPPINESS
+
+# =============================================================================
 # Testbench build
 # =============================================================================
 
@@ -26,9 +43,18 @@ COMMON_RTL := $(sort $(wildcard rtl/common/*.sv))
 
 TB_BUILD_JOBS ?= 4
 
-TB_FLAGS := --binary --assert --timing -Wall --timescale 1ns/1ps \
-            --x-initial unique --x-assign unique --threads 1 --build-jobs $(TB_BUILD_JOBS) \
-            -CFLAGS -O2 -Irtl/common $(WAIVERS)
+# C++ optimisation of the model: TB_OPT for the evaluation code and the
+# Verilator runtime, TB_OPT_SLOW for construction and the first settle, which
+# run once
+TB_OPT      ?= -O2
+TB_OPT_SLOW ?= -O0
+
+# Every generated file is compiled on its own, so a rebuild after a one-line
+# change recompiles only the files that changed when ccache is in use
+TB_FLAGS = --binary --assert --timing -Wall --timescale 1ns/1ps \
+           --x-initial unique --x-assign unique --threads 1 --build-jobs $(TB_BUILD_JOBS) \
+           --output-groups 0 -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_GLOBAL=$(TB_OPT) \
+           -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW) -Irtl/common $(WAIVERS)
 
 TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 

@@ -27,5 +27,10 @@ $(addprefix mutant-base-,$(MUTANT_TESTS)): mutant-base-%:
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 	@dv/mutants/run_mutant.sh $*
 
+# A mutant starts after its test's baseline, whose build fills the compiler
+# cache with every file that the fault leaves unchanged
+$(foreach pair,$(shell awk -F'\t' '!/^\#/ && $$1 != "id" { print $$1 ":" $$7 }' $(MUTANT_TABLE)), \
+  $(eval mutant-$(word 1,$(subst :, ,$(pair))): mutant-base-$(word 2,$(subst :, ,$(pair)))))
+
 $(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%:
 	@dv/mutants/prove.sh $*

@@ -152,13 +152,16 @@ fi
 # -Wno-fatal keeps a lint warning caused by the fault, such as an input left
 # unused, from stopping the build. The simulation flags are unchanged. The
 # build has no coverage and one compile job, so make -j runs a mutant a core.
+# The C++ is compiled at -O1, which builds in about half the time of -O2 and
+# runs these tests as fast. Through the shared compiler cache a mutant
+# recompiles only the generated files that its fault changed.
 case "$test" in
   top_*) binary=$out/tree/out/verif/obj/Vtb_top ;;
   *) binary=$out/tree/out/$test/obj/sim ;;
 esac
 
 setsid make -C "$out/tree" --no-print-directory BUILD=out VERIF_DIR=out/verif COVERAGE=0 \
-  TB_BUILD_JOBS=1 VERILATOR="verilator -Wno-fatal" "$test" >"$out/make.log" 2>&1 &
+  TB_BUILD_JOBS=1 TB_OPT=-O1 VERILATOR="verilator -Wno-fatal" "$test" >"$out/make.log" 2>&1 &
 pid=$!
 start=$SECONDS
 run_start=""
