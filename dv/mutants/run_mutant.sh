@@ -159,9 +159,16 @@ case "$test" in
   top_*) binary=$out/tree/out/verif/obj/Vtb_top ;;
   *) binary=$out/tree/out/$test/obj/sim ;;
 esac
+log=$out/tree/out/$test/test.log
+failure='^(TEST FAILED|%Error|%Fatal)'
 
-setsid make -C "$out/tree" --no-print-directory BUILD=out VERIF_DIR=out/verif COVERAGE=0 \
-  TB_BUILD_JOBS=1 TB_OPT=-O1 VERILATOR="verilator -Wno-fatal" "$test" >"$out/make.log" 2>&1 &
+# The test stops at its first failed check, which decides the outcome as the
+# whole run would. Only the simulation is ended, so its parents reap it and
+# count its CPU time. stdbuf makes the test's output line-buffered, so the
+# check is in the log as soon as it is printed.
+setsid stdbuf -oL make -C "$out/tree" --no-print-directory BUILD=out VERIF_DIR=out/verif \
+  COVERAGE=0 TB_BUILD_JOBS=1 TB_OPT=-O1 VERILATOR="verilator -Wno-fatal" "$test" \
+  >"$out/make.log" 2>&1 &
 pid=$!
 start=$SECONDS
 run_start=""
@@ -170,6 +177,10 @@ while kill -0 "$pid" 2>/dev/null; do
   sleep 2
   if [ -z "$run_start" ] && [ -x "$binary" ]; then
     run_start=$SECONDS
+  fi
+  if [ -n "$run_start" ] && grep -qE "$failure" "$log" 2>/dev/null; then
+    ps -o pid= -o args= --sid "$pid" | awk -v binary="${binary#"$out/tree/"}" '$2 == binary { print $1 }' |
+      xargs -r kill -TERM 2>/dev/null
   fi
   if [ $((SECONDS - start)) -gt "$build_limit" ] ||
     { [ -n "$run_start" ] && [ $((SECONDS - run_start)) -gt "$run_limit" ]; }; then
@@ -191,16 +202,15 @@ awk 'NR == 2 { gsub(/[ms]/, " "); print int($1 * 60 + $2 + $3 * 60 + $4 + 0.5) }
 # Outcome
 # =============================================================================
 
-log=$out/tree/out/$test/test.log
 if [ "$timed_out" -eq 1 ]; then
   finish TIMEOUT
 elif [ ! -x "$binary" ]; then
   finish BUILD-ERROR
 elif [ "$status" -eq 0 ] && grep -qx 'TEST PASSED' "$log" &&
-  ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$log"; then
+  ! grep -qE "$failure" "$log"; then
   [ "$id" = "base-$test" ] && finish PASS
   finish SURVIVED
-elif grep -qE '^(TEST FAILED|%Error|%Fatal)' "$log"; then
+elif grep -qE "$failure" "$log"; then
   [ "$id" = "base-$test" ] && finish FAIL
   finish KILLED
 else
