@@ -46,7 +46,7 @@ TB_BUILD_JOBS ?= 4
 # C++ optimisation of the model: TB_OPT for the evaluation code and the
 # Verilator runtime, TB_OPT_SLOW for construction and the first settle, which
 # run once
-TB_OPT      ?= -O2
+TB_OPT      ?= -O1
 TB_OPT_SLOW ?= -O0
 
 # Every generated file is compiled on its own, so a rebuild after a one-line
@@ -96,8 +96,12 @@ lint-synth:
 	  --top-module $(TOP) $(MACROS) -f $(FILELIST)
 	$(SLANG) --quiet -D SYNTHESIS -D EU_ASAP7_MACROS $(MACROS) -f $(FILELIST) --top $(TOP)
 
+# make -j starts the goals in order and comes back to a deferred one only after
+# the last, so the model library is built first and the top-level testbench,
+# the longest build, is the first goal
 test:
-	@$(MAKE) --no-print-directory -k $(TESTS) || true
+	@$(MAKE) --no-print-directory $(VERIF_LIB) || true
+	@$(MAKE) --no-print-directory -k $(VERIF_OBJ)/Vtb_top $(TESTS) || true
 	@scripts/test_summary.sh $(TESTS)
 
 elab: elab-sim elab-synth

@@ -18,7 +18,11 @@ TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
 # Checkers bound into the RTL units, left out of the gate-level build
 TOP_BIND_SRC     := $(addprefix dv/formal/,eu_fifo_sva.sv eu_rr_arb_sva.sv eu_rd_sva.sv eu_wr_sva.sv \
                       eu_job_sva.sv)
-TOP_BUILD_FLAGS  := -j 3 -CFLAGS -O2
+# The top-level tests are long runs of one build, so its evaluation code keeps
+# TOP_OPT while the code that runs once follows TB_OPT_SLOW
+TOP_OPT          ?= -O2
+TOP_BUILD_FLAGS  ?= -j 3 -MAKEFLAGS OPT_FAST=$(TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(TOP_OPT) \
+                    -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW)
 
 TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh dv/top/tb_sweep.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
                 $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null) \
