@@ -65,4 +65,9 @@ for kind in sby eqy ys net; do
   echo "${status:-ERROR}" >"$out/result"
 done
 [ -f "$out/result" ] || echo NO-PROOF >"$out/result"
+
+# CPU seconds of the proof, counted in the summary with the builds and runs
+times >"$out/times"
+awk 'NR == 2 { gsub(/[ms]/, " "); print int($1 * 60 + $2 + $3 * 60 + $4 + 0.5) }' "$out/times" >"$out/cpu"
+
 echo "PROOF-$(cat "$out/result") $id"

@@ -77,7 +77,7 @@ if [ "$1" = --summary ]; then
     failed=1
   fi
   cpu=$(cat "$work"/*/cpu 2>/dev/null | awk '{ total += $1 } END { print total + 0 }')
-  echo "$cpu CPU seconds in builds and runs, $((cpu / 120)) minutes on 2 cores"
+  echo "$cpu CPU seconds in builds, runs and proofs, $((cpu / 120)) minutes on 2 cores"
   echo "results in $results"
   exit "$failed"
 fi
