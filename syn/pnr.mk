@@ -3,12 +3,50 @@
 # =============================================================================
 
 # The whole design is too large to route here, so each unit is laid out alone.
-# eu_cfe and eu_fft are laid out with the reduced sizes of EU_REDUCED.
+# eu_cfe is laid out with the reduced window of EU_REDUCED, and eu_fft at full
+# size by its parts.
 PNR_ALL     := eu_thr eu_job eu_pk eu_det eu_ct eu_nci eu_rd eu_wr eu_cfe eu_fft
 PNR_UNITS   ?= $(PNR_ALL)
-PNR_REDUCED ?= eu_cfe eu_fft
+PNR_REDUCED ?= eu_cfe
 PNR_CORES   ?= 4
 PNR_DIR     ?= $(abspath $(BUILD))/pnr
+
+# =============================================================================
+# Parts
+# =============================================================================
+
+# eu_fft at 512 points is several times what routes here, so each instance
+# below eu_fft is laid out alone with the parameters it has in eu_fft. The
+# glue left in eu_fft itself (advance counters, saturation count, output skid
+# and tag FIFO) is not laid out.
+FFT_STAGES := 0 1 2 3 4 5 6 7 8
+FFT_DELAYS := 1 2 4 8 16 32 64 128
+
+PNR_PARTS_eu_fft := eu_fft_window $(addprefix eu_fft_stage,$(FFT_STAGES)) \
+                    $(addprefix eu_fft_delay,$(FFT_DELAYS)) eu_fft_dcw
+
+# eu_cfe_list at full size holds the worst path of make synth
+PNR_EXTRA := eu_cfe_list
+
+PNR_SPLIT  := $(foreach unit,$(PNR_ALL),$(if $(PNR_PARTS_$(unit)),$(unit)))
+PNR_LEAVES := $(filter-out $(PNR_SPLIT),$(PNR_ALL)) $(PNR_EXTRA) \
+              $(foreach unit,$(PNR_SPLIT),$(PNR_PARTS_$(unit)))
+
+# module laid out for a part, and its parameters
+pnr_top    = $(strip $(if $(filter eu_fft_stage%,$1),eu_fft_bfly, \
+                     $(if $(filter eu_fft_delay%,$1),eu_fft_commutator,$1)))
+pnr_params = $(strip $(if $(filter eu_fft_stage%,$1),Stage $(1:eu_fft_stage%=%), \
+                     $(if $(filter eu_fft_delay%,$1),Delay $(1:eu_fft_delay%=%))))
+
+# Floorplan settings that differ from config.mk, each with its reason
+#   PNR_UTILIZATION_<part>  core utilization in percent
+#   PNR_DENSITY_<part>      placement density
+pnr_floorplan = $(if $(PNR_UTILIZATION_$1),CORE_UTILIZATION=$(PNR_UTILIZATION_$1)) \
+                $(if $(PNR_DENSITY_$1),PLACE_DENSITY=$(PNR_DENSITY_$1))
+
+# =============================================================================
+# Flow
+# =============================================================================
 
 # Read back from the routed design with the flow's own loader: the worst slack
 # at each corner, and the signal nets that carry no wire.
@@ -24,7 +62,10 @@ PNR_QUERY = set out [open corners.rpt w]; \
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) EU_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_ALL))
+pnr_args = PNR_UNIT=$1 PNR_TOP=$(call pnr_top,$1) PNR_PARAMS="$(call pnr_params,$1)" \
+  PNR_DEFINES="$(if $(filter $1,$(PNR_REDUCED)),-D EU_REDUCED)" $(call pnr_floorplan,$1)
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_ALL) $(PNR_LEAVES))
 
 # Every unit runs, and the target fails at the end if any unit failed
 pnr:
@@ -35,14 +76,19 @@ pnr:
 	if [ -n "$$failed" ]; then echo "FAIL:$$failed"; exit 1; fi; \
 	echo "PASS: $(PNR_UNITS)"
 
-$(addprefix pnr-,$(PNR_ALL)): pnr-%:
+# A split unit runs every part, then checks them together
+$(addprefix pnr-,$(PNR_SPLIT)): pnr-%:
+	@for part in $(PNR_PARTS_$*); do \
+	  $(MAKE) --no-print-directory pnr-$$part; \
+	done; \
+	syn/pnr/pnr_report.py $(PNR_DIR) $(PNR_PARTS_$*)
+
+$(addprefix pnr-,$(PNR_LEAVES)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	cd $(PNR_DIR)/$* && /usr/bin/time -f 'Run time %e s, peak memory %M kB' -o run_time.txt \
-	  $(PNR_FLOW) PNR_UNIT=$* \
-	  PNR_DEFINES="$(if $(filter $*,$(PNR_REDUCED)),-D EU_REDUCED)" > flow.log 2>&1; \
+	  $(PNR_FLOW) $(call pnr_args,$*) > flow.log 2>&1; \
 	  status=$$?; cat run_time.txt; test $$status -eq 0 || { tail -n 30 flow.log; exit 1; }
 	cd $(PNR_DIR)/$* && rm -f corners.rpt && echo '$(PNR_QUERY)' | \
-	  $(PNR_FLOW) PNR_UNIT=$* PNR_DEFINES="$(if $(filter $*,$(PNR_REDUCED)),-D EU_REDUCED)" \
-	  GUI_TIMING=1 open_final > query.log 2>&1
-	syn/pnr/pnr_report.py $(PNR_DIR)/$* $*
+	  $(PNR_FLOW) $(call pnr_args,$*) GUI_TIMING=1 open_final > query.log 2>&1
+	syn/pnr/pnr_report.py $(PNR_DIR) $*

@@ -4,12 +4,17 @@
 
 # Set by syn/pnr.mk
 #   EU_ROOT     repository root
-#   PNR_UNIT    unit module laid out, for example eu_job
+#   PNR_UNIT    unit or part laid out, for example eu_job or eu_fft_stage4
+#   PNR_TOP     module of the part, for example eu_fft_bfly
+#   PNR_PARAMS  parameters of that module, for example Stage 4
 #   PNR_DEFINES extra defines, for example -D EU_REDUCED
 
-export PLATFORM        = asap7
-export DESIGN_NAME     = $(PNR_UNIT)
-export DESIGN_NICKNAME = $(PNR_UNIT)
+PNR_TOP ?= $(PNR_UNIT)
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(PNR_TOP)
+export DESIGN_NICKNAME    = $(PNR_UNIT)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
 
 # =============================================================================
 # Sources
