@@ -44,6 +44,11 @@ pnr_params = $(strip $(if $(filter eu_fft_stage%,$1),Stage $(1:eu_fft_stage%=%),
 pnr_floorplan = $(if $(PNR_UTILIZATION_$1),CORE_UTILIZATION=$(PNR_UTILIZATION_$1)) \
                 $(if $(PNR_DENSITY_$1),PLACE_DENSITY=$(PNR_DENSITY_$1))
 
+# One register-file macro (28 and 33.6 um tall) is nearly all of these parts,
+# so the square core that 40 percent gives is shorter than the macro.
+PNR_UTILIZATION_eu_fft_delay64  := 15
+PNR_UTILIZATION_eu_fft_delay128 := 15
+
 # =============================================================================
 # Flow
 # =============================================================================
