@@ -113,6 +113,15 @@ module eu_job_cov
   `EU_JOB_COVER(cov_err_write_doppler_drain, wr_err_i && phase_i[PhDopplerDrain])
   `EU_JOB_COVER(cov_err_write_range, wr_err_i && phase_i[PhRange])
   `EU_JOB_COVER(cov_err_write_flush, wr_err_i && phase_i[PhFlush])
+
+  // No write error can reach RangeDrain in the whole block, so that point is
+  // asserted instead. eu_det reports done only after every record and
+  // snapshot write was answered without error, and DopplerDrain has waited
+  // for every Doppler-pass write. tb_job drives errors freely, so the check
+  // sits here, where only the top-level tests bind it.
+  a_no_write_err_in_range_drain: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(wr_err_i && phase_i[PhRangeDrain]))
+    else $error("%m: write error in RangeDrain");
   `EU_JOB_COVER(cov_err_completion, cpl_err_i && phase_i[PhCplWait])
 
   // Failing client and response

@@ -690,10 +690,6 @@ module eu_job
   `EU_ASSERT(a_win_done_in_window, win_done_i |-> (state_q inside {StWindow, StFlush}))
   `EU_ASSERT(a_dop_done_in_doppler, dop_done_i |-> (state_q inside {StDoppler, StFlush}))
   `EU_ASSERT(a_rng_done_in_range, rng_done_i |-> (state_q inside {StRange, StFlush}))
-
-  // eu_det reports done only once every record and snapshot write has been
-  // answered without error, so no write response can arrive in RangeDrain
-  `EU_ASSERT(a_no_write_err_in_range_drain, wr_data_err |-> (state_q != StRangeDrain))
   `EU_ASSERT(a_data_err_in_job, (rd_data_err || wr_data_err) |-> running)
   `EU_ASSERT(a_flush_while_busy, flush_o |-> busy)
   `EU_ASSERT(a_job_start_validated, job_start_o |-> ($past(state_q)
