@@ -72,14 +72,16 @@ make lint test elab coverage formal mutants
 `.ci/run` installs what is missing and runs these targets, with make test
 before make coverage because the tests leave the coverage data. It needs
 Verilator 5 with verilator_coverage, slang, Yosys with read_slang, sby with
-yosys-smtbmc, yosys-abc and bitwuzla, gcc and Python 3 with NumPy.
+yosys-smtbmc, yosys-abc and bitwuzla, gcc, ccache and Python 3 with NumPy.
+Verilator's C++ is compiled through ccache, so a mutant build recompiles
+only the files its fault changes.
 
 | Target | What it runs |
 |---|---|
 | lint | Verilator -Wall and slang on the simulation and synthesis builds |
 | test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), with assertions and the bound formal properties on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit |
+| coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
 | formal | 14 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd and eu_job |
 | mutants | 30 one-line faults (dv/mutants/mutants.tsv), each killed by its test or proved equivalent, at most two waived |
 
@@ -92,7 +94,7 @@ fixed seeds.
 |---|---|---|---|
 | FFT input rate, 256 x 128 x 16 job, read latency 120 to 200, random stalls, aligned start | at least 90% | 99.6% | `make top_perf_aligned` |
 | Same job, range start 237 | at least 90% | 99.6% | `make top_perf_unaligned` |
-| Frame of 1,024 x 256 x 192: one instance's 256 x 256 x 192 job, both passes, OS range CFAR, read latency 120 to 200, random stalls | about 16 ms | 15.0 ms (6,382,240 cycles) | `make top_frame` |
+| Frame of 1,024 x 256 x 192: one instance's 256 x 256 x 192 job, both passes, OS range CFAR, read latency 120 to 200, random stalls | about 16 ms | 15.01 ms (6,379,500 cycles), 0 mismatching bytes | `make top_frame` |
 | Window-table load, D = 512, fixed read latency of 200 cycles | about 600 cycles | 265 cycles | `make top_win_load` |
 | False alarms in 1,000,448 exponential cells, Sum-2, P = 16, kn = 16, RTL range pass | 60 to 140 | 116 | `make top_false_alarm` |
 | FFT error power below a full-scale tone's bin, D = 512 | at least 80 dB | 91.2 dB | `make stats_fft` |
@@ -103,28 +105,42 @@ fixed seeds.
 | Standard-cell area per instance | at most 40,000 µm² | 32,421.5 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +363.3 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
-| Line and branch coverage of rtl/ | at least 90% each | 99.8% of lines, 98.6% of branches | `make coverage` |
+| top_ca_small on the make synth netlist (261,787 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
+| Line and branch coverage of rtl/ | at least 90% each | 2,616 of 2,617 lines, 98.7% of branches | `make coverage` |
+| Test-plan cover points | every point hit | 236 of 236 | `make coverage` |
+| Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11; best detector per CFAR order at 15 dB as in the paper | `make model_report` |
+| `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min | 26 min 27 s | `.ci/run` |
 
 Coverage by unit, from the whole test suite, is listed below. Four
 exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| eu_job | 100.0% | 99.3% |
+| eu_job | 100.0% | 99.8% |
 | eu_rd | 100.0% | 91.0% |
 | eu_wr | 100.0% | 100.0% |
 | eu_ct | 99.7% | 99.4% |
 | eu_fft | 100.0% | 98.9% |
 | eu_nci | 100.0% | 99.7% |
 | eu_cfe | 100.0% | 100.0% |
-| eu_thr | 97.4% | 97.0% |
+| eu_thr | 100.0% | 100.0% |
 | eu_pk | 100.0% | 100.0% |
 | eu_det | 100.0% | 98.7% |
 | common | 100.0% | 98.9% |
 
-The frame row was measured on the RTL before the area changes of eu_cfe,
-eu_fft, eu_rd and eu_wr; top_perf_aligned gives the same FFT input rate
-(99.6%) before and after them.
+The frame row, make synth, make gate_x and make gate_sim were measured on
+the RTL before two later changes: the margin clip that eu_thr could never
+reach was removed, and eu_rd's window client became a single-run generator
+(184 flops and 136 µm² less in `make synth SYNTH_TOP=eu_rd`). Every other
+row comes from the current RTL. The CI time was taken with layouts running
+on the other six cores. `.ci/run` was not timed on eight cores at the
+current commit.
+
+`make model_report` prints the multipliers of every CFAR mode found by Monte
+Carlo at Pfa = 10^-4 with 100/Pfa trials, the scale of the false-alarm test
+and the Sum-CFAR paper's N = 32 comparison. It is a report, not a test, and
+takes about 80 s of CPU time. Where it differs from the paper is described in
+doc/architecture.rst, section 7.
 
 `make synth` runs Yosys and OpenSTA with the slow-corner RVT Liberty files
 and the SRAM macros of the ASAP7 platform in the OpenROAD flow ($FLOW_HOME),
@@ -151,41 +167,73 @@ are listed below.
 
 `make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7,
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
-and maximum delays on every port, no exceptions), at the WC and BC corners,
-because the whole design of about 262,000 cells is far past what routes on
-these machines. eu_job, eu_thr, eu_pk, eu_det, eu_ct, eu_nci, eu_rd and eu_wr
-are laid out at full size, eu_cfe and eu_fft at the reduced sizes of the
-EU_REDUCED define (RefMax 8, 64-point FFT). syn/pnr/pnr_report.py fails on an
-unrouted net, a router DRC violation, negative setup or hold slack at either
-corner, or a missing or unparsed report. The runs finished so far are listed
-below; each took the committed RTL of its day.
+and maximum delays on every port, no exceptions), at the WC and BC corners.
+eu_top as a whole is not laid out, because its 261,787 cells are several
+times the 60,000 that take 18 GB here. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
+eu_nci, eu_rd and eu_wr are laid out at full size, and eu_cfe in the
+EU_REDUCED build (RefMax 8). eu_fft is laid out at full size (512 points) by
+its parts, each with the parameters it has in eu_fft: the window, the nine
+butterfly stages with their twiddle tables (eu_fft_stage0 to 8), the eight
+delay commutators (eu_fft_delay1 to 128) and the Doppler-cube writer. The
+control logic of eu_fft itself is in no part. `make pnr-eu_cfe_list` lays
+out eu_cfe_list alone at full size (63,899 cells after the flow's synthesis).
+syn/pnr/pnr_report.py fails on an unrouted net, a router DRC violation,
+negative setup or hold slack at either corner, a flow that exited with an
+error, or a missing or unparsed report.
 
-| Unit | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Result |
-|---|---|---|---|---|---|---|---|
-| eu_thr | full | 10,901 | 1,418.9 | +651.4 / +24.1 | +847.4 / +16.4 | 107 min | pass |
-| eu_job | full | 8,844 | 1,012.9 | +736.8 / +23.4 | +836.3 / +16.6 | 46 min | pass |
-| eu_det | full | 12,024 | 1,402.2 | +213.8 / +42.0 | +599.7 / +17.1 | 31 min | pass |
+The unit SDC launches every input from the ideal clock, so after the clock
+tree each input-to-flop path needs about the insertion delay as hold
+padding. syn/pnr/hold_budget.tcl raises the resizer's buffer budget for hold
+repair from 20 to 60 percent, without changing a constraint. eu_ct needed
+6,777 hold buffers, and the cell counts below include such buffers.
+
+The runs of this release candidate are listed below. Run times were taken
+with up to eight layouts and the test suite sharing one 8-core machine.
+Units not listed have not finished a run on the current RTL.
+
+| Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
+|---|---|---|---|---|---|---|---|---|
+| eu_thr | full | 11,517 | 1,385.0 | +631.2 / +37.1 | +848.4 / +16.1 | 154 min | bbac941 | pass |
+| eu_job | full | 8,844 | 1,012.9 | +736.8 / +23.4 | +836.3 / +16.6 | 72 min | 58eaf5b | pass |
+@@RDWRDET@@| eu_fft_window | 512 points | 9,408 | 998.1 | +444.4 / +41.3 | +782.7 / +18.0 | 100 min | 82adbdc | pass |
+| eu_fft_stage8 | 512 points | 10,267 | 1,161.5 | +589.7 / +33.2 | +1,160.4 / +22.7 | 101 min | 82adbdc | pass |
+| eu_fft_stage1 | 512 points | 1,697 | 178.4 | +744.2 / +70.7 | +1,215.2 / +24.3 | 8 min | 82adbdc | pass |
+| eu_fft_delay8 | 512 points | 673 | 42.1 | +585.8 / +19.1 | +772.2 / +17.1 | 5 min | 82adbdc | pass |
+| eu_fft_dcw | 512 points | 7,561 | 830.3 | +455.6 / +34.5 | +712.0 / +17.2 | 28 min | 82adbdc | pass |
+
+The eu_thr, eu_job and eu_fft part runs used the layout configuration
+without hold_budget.tcl. None reached the default buffer budget, so the
+setting does not change them. The eu_job run differs from the current RTL only by
+an assertion that synthesis does not read, and it gave the same figures as
+the earlier run of eu_job.
 
 Two checks of the synthesized netlist run outside the test command.
 `make gate_x` starts the make synth netlist from X in Icarus with the ASAP7
 cell models and checks that awvalid, wvalid, bready, arvalid, rready,
-pready, pslverr and irq are known through reset and for 64 cycles after it;
-it passed on the make synth netlist whose figures are given above. `make gate_sim`
-runs top_ca_small on the netlist in Verilator; it has not been run to the
-end.
+pready, pslverr and irq are known through reset and for 64 cycles after it.
+`make gate_sim` runs top_ca_small in Verilator on the make synth netlist,
+with two-state flop models (syn/gate/asap7_flops.v), the platform's
+combinational cell models and the flops started from random state.
+syn/gate/flop_check.py first checks that every flop type of the netlist has
+a model. The build took 33 minutes and 31 CPU minutes, with a peak of 6.0 GB.
+Both passed on the netlist of commit 51edbfe.
 
 ## Known issues
 
+The items below keep release 1.0 undeclared or are weaknesses that a user
+should know of.
+
 | Item | Reason |
 |---|---|
-| Layout not complete | `make pnr` has passed for eu_thr, eu_job and eu_det only. eu_pk, eu_ct, eu_nci, eu_rd, eu_wr and the reduced eu_cfe have not finished a run, at 45 to 110 minutes per unit on a shared machine. eu_thr was run before syn/dont_use.txt existed, with the platform's own list and without the hold margin, and must be run again. |
-| eu_fft not laid out | At a 64-point FFT eu_fft still has 62,228 cells, over the 40,000 that route here, because its four multiplier stages and twiddle tables do not shrink with the FFT size. It needs a smaller layout build of the multipliers, so `make pnr` fails on it. |
-| eu_cfe layout size | The reduced build uses RefMax 8, because at RefMax 16 eu_cfe has 53,925 cells. |
-| `make gate_sim` not run to the end | The Verilator build of the full netlist took about 70 CPU minutes and 8 GB before its compile, and was stopped to protect a layout run. |
-| Cover points not yet hit | Six abort and error points of narrow sequencer states (FetchCmd, Start, RangeDrain, CplCmd, CplData and a write error in RangeDrain) are listed in dv/coverage/known_unhit.tsv with their reasons. They need cycle-timed aborts from the ports. make coverage reports them and fails on any other unhit point. |
+| Layout not complete | eu_pk and eu_ct passed the clock tree and global routing, then were ended by the machine running out of memory in detailed routing with eight layouts at once. eu_nci was stopped at the start of detailed routing to free memory. @@RDWRDETKI@@None of these has had a second attempt. |
+| eu_fft parts not all laid out | 5 of eu_fft's 19 parts have passed. The other butterfly stages (0 and 2 to 7, 7,412 to about 9,900 cells after the flow's synthesis) and the delay commutators 1, 2, 4, 16, 32, 64 and 128 have not been run; delay128 failed its first floorplan, whose core was shorter than its macro, and the taller core set for it since has not been run. `make pnr-eu_fft` runs the parts one after another and takes several hours. The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. |
+| eu_cfe not laid out | The reduced build (RefMax 8, 31,821 cells after the flow's synthesis) and eu_cfe_list alone at full size (63,899 cells, past what fits the machine's memory beside other runs) have not been run. At RefMax 16 eu_cfe has 53,925 cells. |
+| Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason. |
+| Gate level on older RTL | `make gate_sim` and `make gate_x` ran on the make synth netlist of commit 51edbfe, before the eu_thr and eu_rd changes named above. Only top_ca_small at seed 1 has run on the netlist, without the bound checkers or coverage, and with two-state flop models. |
+| Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as doc/interface.rst section 3.1 states. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2); deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
-| Random test limits | top_random_* never puts an abort and an error on the same descriptor (top_abort_err does), and about one planned abort per seed lands too late to take effect. |
-| False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4, so another seed could exceed 140. |
-| Frame figure | `make top_frame` was measured on the RTL before the area changes and takes about 25 minutes of wall time, so it is not in the test command. |
-| CI time on two cores | Not measured. On this 8-core machine, with a layout running beside it, `.ci/run` took 32 minutes and 147 CPU minutes, of which make mutants alone reports 5,200 CPU seconds, so a two-core machine needs at least 74 minutes of the 120 allowed. |
-| Reference model scope | The Monte Carlo multiplier search and the reproduction of the Sum-CFAR paper's N = 32 comparison are in dv/stats and use the model's estimator, rather than being printed by the model program itself. |
+| Random test limits | top_random_* never puts an abort and an error on the same descriptor (top_abort_err does), and about one planned abort per seed lands too late to take effect. tb_rd sends only single-run window commands, as eu_fft does. |
+| False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4, and every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
+| Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
+| Frame figure | `make top_frame` takes about 10 minutes of CPU time (2 h 40 min of wall time on the loaded machine), so it is not in the test command. |
+| Mutant runs | A mutant's test stops at its first failed check, so a test that fails and would then hang counts as a kill. No mutant of the table does this. |
