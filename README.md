@@ -102,8 +102,8 @@ fixed seeds.
 | Doppler CFAR stall per tile row, D = 512, W = 8 | reported | 7,603 cycles | `make top_perf_d512` |
 | Snapshot gather per detection, 192 channels | reported | 1,169 cycles (2.75 µs) | `make top_snapshots` |
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 32,421.5 µm² | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +363.3 ps | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 32,394.8 µm² | `make synth` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +366.1 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
 | top_ca_small on the make synth netlist (261,787 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 2,616 of 2,617 lines, 98.7% of branches | `make coverage` |
@@ -128,11 +128,11 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | eu_det | 100.0% | 98.7% |
 | common | 100.0% | 98.9% |
 
-The frame row, make synth, make gate_x and make gate_sim were measured on
-the RTL before two later changes: the margin clip that eu_thr could never
+The frame row, make gate_x and make gate_sim were measured on the RTL of
+commit 51edbfe, before two later changes: the margin clip that eu_thr could never
 reach was removed, and eu_rd's window client became a single-run generator
-(184 flops and 136 µm² less in `make synth SYNTH_TOP=eu_rd`). Every other
-row comes from the current RTL. The CI time was taken with layouts running
+(184 flops less, and 2,028.7 against 2,197.2 µm² in `make synth`). Every
+other row comes from the current RTL. The CI time was taken with layouts running
 on the other six cores. `.ci/run` was not timed on eight cores at the
 current commit.
 
@@ -148,27 +148,27 @@ and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area or SRAM is above its limit or any path has less than
 235 ps of setup slack. Hold is not checked before the clock tree is built.
-It took 33 minutes on a loaded 8-core machine for 261,787 cells. The units
+It took 103 minutes on the loaded 8-core machine for 262,750 cells. The units
 are listed below.
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
 |---|---|---|---|
-| eu_cfe | 10,184.4 | 8,667 | 363.3 |
-| eu_fft | 8,856.1 | 4,758 | 996.5 |
-| eu_nci | 2,663.3 | 1,344 | 851.5 |
-| eu_ct | 2,383.3 | 2,341 | 830.1 |
-| eu_rd | 2,197.2 | 2,941 | 1,082.6 |
-| eu_wr | 1,500.4 | 2,129 | 861.2 |
-| eu_pk | 1,369.1 | 1,207 | 1,357.6 |
-| eu_thr | 1,304.2 | 1,244 | 1,217.9 |
-| eu_det | 1,161.0 | 1,649 | 817.3 |
-| eu_job | 792.6 | 1,124 | 992.7 |
-| Total | 32,421.5 | 27,404 | 363.3 |
+| eu_cfe | 10,281.8 | 8,667 | 366.1 |
+| eu_fft | 8,887.0 | 4,758 | 966.2 |
+| eu_nci | 2,667.0 | 1,344 | 833.4 |
+| eu_ct | 2,384.8 | 2,341 | 691.8 |
+| eu_rd | 2,028.7 | 2,757 | 953.6 |
+| eu_wr | 1,500.4 | 2,129 | 890.6 |
+| eu_pk | 1,369.1 | 1,207 | 1,370.8 |
+| eu_thr | 1,303.0 | 1,244 | 1,175.5 |
+| eu_det | 1,161.0 | 1,649 | 726.2 |
+| eu_job | 802.1 | 1,124 | 1,017.6 |
+| Total | 32,394.8 | 27,220 | 366.1 |
 
 `make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7,
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
 and maximum delays on every port, no exceptions), at the WC and BC corners.
-eu_top as a whole is not laid out, because its 261,787 cells are several
+eu_top as a whole is not laid out, because its 262,750 cells are several
 times the 60,000 that take 18 GB here. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
 eu_nci, eu_rd and eu_wr are laid out at full size, and eu_cfe in the
 EU_REDUCED build (RefMax 8). eu_fft is laid out at full size (512 points) by
