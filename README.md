@@ -128,8 +128,8 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | eu_det | 100.0% | 98.7% |
 | common | 100.0% | 98.9% |
 
-The frame row, make gate_x and make gate_sim were measured on the RTL of
-commit 51edbfe, before two later changes: the margin clip that eu_thr could never
+The frame row and make gate_sim were measured on the RTL of commit
+51edbfe, before two later changes: the margin clip that eu_thr could never
 reach was removed, and eu_rd's window client became a single-run generator
 (184 flops less, and 2,028.7 against 2,197.2 µm² in `make synth`). Every
 other row comes from the current RTL. The CI time was taken with layouts running
@@ -218,7 +218,8 @@ with two-state flop models (syn/gate/asap7_flops.v), the platform's
 combinational cell models and the flops started from random state.
 syn/gate/flop_check.py first checks that every flop type of the netlist has
 a model. The build took 33 minutes and 31 CPU minutes, with a peak of 6.0 GB.
-Both passed on the netlist of commit 51edbfe.
+make gate_x passed on the make synth netlist of the current RTL, and make
+gate_sim on that of commit 51edbfe.
 
 ## Known issues
 
@@ -231,7 +232,7 @@ should know of.
 | eu_fft parts not all laid out | 5 of eu_fft's 19 parts have passed. The other butterfly stages (0 and 2 to 7, 7,412 to about 9,900 cells after the flow's synthesis) and the delay commutators 1, 2, 4, 16, 32, 64 and 128 have not been run; delay128 failed its first floorplan, whose core was shorter than its macro, and the taller core set for it since has not been run. `make pnr-eu_fft` runs the parts one after another and takes several hours. The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. |
 | eu_cfe not laid out | The reduced build (RefMax 8, 31,821 cells after the flow's synthesis) and eu_cfe_list alone at full size (63,899 cells, past what fits the machine's memory beside other runs) have not been run. At RefMax 16 eu_cfe has 53,925 cells. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason. |
-| Gate level on older RTL | `make gate_sim` and `make gate_x` ran on the make synth netlist of commit 51edbfe, before the eu_thr and eu_rd changes named above. Only top_ca_small at seed 1 has run on the netlist, without the bound checkers or coverage, and with two-state flop models. |
+| Gate level on older RTL | `make gate_sim` ran on the make synth netlist of commit 51edbfe, before the eu_thr and eu_rd changes named above; its run on the current netlist was not started, for lack of time. Only top_ca_small at seed 1 has run on the netlist, without the bound checkers or coverage, and with two-state flop models. |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as doc/interface.rst section 3.1 states. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2); deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
 | Random test limits | top_random_* never puts an abort and an error on the same descriptor (top_abort_err does), and about one planned abort per seed lands too late to take effect. tb_rd sends only single-run window commands, as eu_fft does. |
