@@ -197,6 +197,7 @@ Units not listed have not finished a run on the current RTL.
 | eu_job | full | 8,844 | 1,012.9 | +736.8 / +23.4 | +836.3 / +16.6 | 72 min | 58eaf5b | pass |
 | eu_det | full | 12,024 | 1,402.2 | +213.8 / +42.0 | +599.7 / +17.1 | 84 min | 58eaf5b | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
+| eu_rd | full | 20,241 | 2,389.2 | +405.9 / +47.2 | +764.0 / +20.0 | 193 min | bbac941 | pass |
 | eu_fft_window | 512 points | 9,408 | 998.1 | +444.4 / +41.3 | +782.7 / +18.0 | 100 min | 82adbdc | pass |
 | eu_fft_stage8 | 512 points | 10,267 | 1,161.5 | +589.7 / +33.2 | +1,160.4 / +22.7 | 101 min | 82adbdc | pass |
 | eu_fft_stage1 | 512 points | 1,697 | 178.4 | +744.2 / +70.7 | +1,215.2 / +24.3 | 8 min | 82adbdc | pass |
@@ -228,7 +229,7 @@ should know of.
 
 | Item | Reason |
 |---|---|
-| Layout not complete | eu_pk and eu_ct passed the clock tree and global routing, then were ended by the machine running out of memory in detailed routing with eight layouts at once. eu_nci was stopped at the start of detailed routing to free memory. eu_rd has not finished a run on the current RTL. None of these has had a second attempt. |
+| Layout not complete | eu_pk and eu_ct passed the clock tree and global routing, then were ended by the machine running out of memory in detailed routing with eight layouts at once. eu_nci was stopped at the start of detailed routing to free memory. None of these has had a second attempt. |
 | eu_fft parts not all laid out | 5 of eu_fft's 19 parts have passed. The other butterfly stages (0 and 2 to 7, 7,412 to about 9,900 cells after the flow's synthesis) and the delay commutators 1, 2, 4, 16, 32, 64 and 128 have not been run; delay128 failed its first floorplan, whose core was shorter than its macro, and the taller core set for it since has not been run. `make pnr-eu_fft` runs the parts one after another and takes several hours. The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. |
 | eu_cfe not laid out | The reduced build (RefMax 8, 31,821 cells after the flow's synthesis) and eu_cfe_list alone at full size (63,899 cells, past what fits the machine's memory beside other runs) have not been run. At RefMax 16 eu_cfe has 53,925 cells. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason. |
