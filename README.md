@@ -229,7 +229,7 @@ should know of.
 
 | Item | Reason |
 |---|---|
-| Layout not complete | eu_pk and eu_ct passed the clock tree and global routing, then were ended by the machine running out of memory in detailed routing with eight layouts at once. eu_nci was stopped at the start of detailed routing to free memory. None of these has had a second attempt. |
+| Layout not complete | eu_pk, eu_ct and eu_nci have not finished a run. eu_ct first stopped in clock-tree hold repair at the resizer's default buffer budget, and was continued from placement with hold_budget.tcl. eu_pk and eu_ct then passed the clock tree and global routing, and were ended by the machine running out of memory in detailed routing with eight layouts at once. eu_nci was stopped at the start of detailed routing to free memory. |
 | eu_fft parts not all laid out | 5 of eu_fft's 19 parts have passed. The other butterfly stages (0 and 2 to 7, 7,412 to about 9,900 cells after the flow's synthesis) and the delay commutators 1, 2, 4, 16, 32, 64 and 128 have not been run; delay128 failed its first floorplan, whose core was shorter than its macro, and the taller core set for it since has not been run. `make pnr-eu_fft` runs the parts one after another and takes several hours. The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. |
 | eu_cfe not laid out | The reduced build (RefMax 8, 31,821 cells after the flow's synthesis) and eu_cfe_list alone at full size (63,899 cells, past what fits the machine's memory beside other runs) have not been run. At RefMax 16 eu_cfe has 53,925 cells. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason. |
