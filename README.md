@@ -198,6 +198,7 @@ Units not listed have not finished a run on the current RTL.
 | eu_det | full | 12,024 | 1,402.2 | +213.8 / +42.0 | +599.7 / +17.1 | 84 min | 58eaf5b | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_rd | full | 20,241 | 2,389.2 | +405.9 / +47.2 | +764.0 / +20.0 | 193 min | bbac941 | pass |
+| eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
 | eu_fft_window | 512 points | 9,408 | 998.1 | +444.4 / +41.3 | +782.7 / +18.0 | 100 min | 82adbdc | pass |
 | eu_fft_stage8 | 512 points | 10,267 | 1,161.5 | +589.7 / +33.2 | +1,160.4 / +22.7 | 101 min | 82adbdc | pass |
 | eu_fft_stage1 | 512 points | 1,697 | 178.4 | +744.2 / +70.7 | +1,215.2 / +24.3 | 8 min | 82adbdc | pass |
@@ -229,7 +230,7 @@ should know of.
 
 | Item | Reason |
 |---|---|
-| Layout not complete | eu_pk, eu_ct and eu_nci have not finished a run. eu_ct first stopped in clock-tree hold repair at the resizer's default buffer budget, and was continued from placement with hold_budget.tcl. eu_pk and eu_ct then passed the clock tree and global routing, and were ended by the machine running out of memory in detailed routing with eight layouts at once. eu_nci was stopped at the start of detailed routing to free memory. |
+| Layout not complete | eu_ct and eu_nci have not finished a run. eu_ct first stopped in clock-tree hold repair at the resizer's default buffer budget, and was continued from placement with hold_budget.tcl. It then passed the clock tree and global routing, and was ended by the machine running out of memory in detailed routing with eight layouts at once. eu_nci was stopped at the start of detailed routing to free memory. The eu_pk run was ended the same way and its detailed routing was run again from global routing; its run time includes both. |
 | eu_fft parts not all laid out | 5 of eu_fft's 19 parts have passed. The other butterfly stages (0 and 2 to 7, 7,412 to about 9,900 cells after the flow's synthesis) and the delay commutators 1, 2, 4, 16, 32, 64 and 128 have not been run; delay128 failed its first floorplan, whose core was shorter than its macro, and the taller core set for it since has not been run. `make pnr-eu_fft` runs the parts one after another and takes several hours. The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. |
 | eu_cfe not laid out | The reduced build (RefMax 8, 31,821 cells after the flow's synthesis) and eu_cfe_list alone at full size (63,899 cells, past what fits the machine's memory beside other runs) have not been run. At RefMax 16 eu_cfe has 53,925 cells. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason. |
