@@ -157,6 +157,8 @@ The fields are listed below. Every field not listed reads 0.
 =============  ======  =====  ======  ====================================
 Register       Bits    Reset  Access  Field
 =============  ======  =====  ======  ====================================
+VERSION        31:16   1      RO      MAJOR. Release major number
+VERSION        15:0    0      RO      MINOR. Release minor number
 CTRL           0       0      RW      ENABLE. The block starts descriptors
                                       while it is set.
 CTRL           1       0      WO      ABORT. Writing 1 aborts the running

@@ -36,6 +36,9 @@
  * Register fields
  * --------------------------------------------------------------------------- */
 
+#define EU_VERSION_MAJOR(v)  (((v) >> 16) & 0xFFFFu)
+#define EU_VERSION_MINOR(v)  ((v) & 0xFFFFu)
+
 #define EU_CTRL_ENABLE       (1u << 0)
 #define EU_CTRL_ABORT        (1u << 1)
 
