@@ -10,6 +10,7 @@
 #include <string.h>
 
 #include "eu_gen.h"
+#include "eu_mc.h"
 #include "eu_model.h"
 #include "eu_regs.h"
 
@@ -200,8 +201,17 @@ static void set_cfar(eu_cfar_cfg_t *c, unsigned mode, unsigned p, unsigned g, un
   eu_scale(scale, &c->m, &c->e);
 }
 
-/* CA scale for a nominal false-alarm rate on exponential cells */
-static double ca_scale(unsigned p, double pfa) { return eu_alpha_ca(2 * p, pfa) / (2.0 * p); }
+/* Scales for a nominal false-alarm rate on exponential cells */
+static double closed_scale(unsigned mode, unsigned p, unsigned k, double pfa) {
+  const eu_mc_det_t det = {mode, p, 0, k};
+  return eu_mc_closed_scale(&det, pfa);
+}
+
+static double ca_scale(unsigned p, double pfa) { return closed_scale(EU_MODE_CA, p, 1, pfa); }
+
+static double os_scale(unsigned p, unsigned k, double pfa) {
+  return closed_scale(EU_MODE_OS, p, k, pfa);
+}
 
 static eu_desc_t job_default(unsigned log2d, unsigned chan, unsigned rs, unsigned rc) {
   eu_desc_t d;

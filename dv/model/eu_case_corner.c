@@ -40,19 +40,6 @@ static corner_job_t *corner_add(unsigned job) {
   return c;
 }
 
-/* Multiplier of OS-CFAR with rank k of n cells for a false-alarm rate on
- * exponential cells, from the closed form of the CFAR thesis */
-static double os_alpha(unsigned n, unsigned k, double pfa) {
-  double lo = 0.0, hi = 1e6;
-  for (int it = 0; it < 200; it++) {
-    double a = 0.5 * (lo + hi), p = 1.0;
-    for (unsigned i = 0; i < k; i++) p *= (double)(n - i) / (double)(n - i + a);
-    if (p > pfa) lo = a;
-    else hi = a;
-  }
-  return 0.5 * (lo + hi);
-}
-
 static uint32_t pm_cell(const eu_mem_t *mem, const eu_desc_t *d, unsigned k, unsigned r) {
   return eu_mem_rd32(mem, d->pm_base + (uint64_t)k * d->pm_row_stride + 4ull * r);
 }
@@ -151,7 +138,7 @@ static void wrap_job(unsigned log2d, unsigned chan, unsigned rs, unsigned mode, 
   eu_desc_t  d  = job_default(log2d, chan, rs, rc);
   d.combine     = EU_COMBINE_DOPPLER;
   if (mode == EU_MODE_CA) set_cfar(&d.dcfar, EU_MODE_CA, p, g, 0, 1, ca_scale(p, 1e-3));
-  else set_cfar(&d.dcfar, EU_MODE_OS, p, g, 0, 3 * p / 2, os_alpha(2 * p, 3 * p / 2, 1e-3));
+  else set_cfar(&d.dcfar, EU_MODE_OS, p, g, 0, 3 * p / 2, os_scale(p, 3 * p / 2, 1e-3));
   layout_t l = layout_for(&d);
   place(&d, &l);
   eu_scene_init(&s, 1500);
@@ -558,7 +545,7 @@ static void case_frame(void) {
   new_ring(0, 2);
   eu_desc_t d = job_default(8, 192, 256, 256);
   set_cfar(&d.dcfar, EU_MODE_CA, 16, 2, 0, 1, ca_scale(16, 1e-3));
-  set_cfar(&d.rcfar, EU_MODE_OS, 16, 2, 0, 24, os_alpha(32, 24, 1e-4));
+  set_cfar(&d.rcfar, EU_MODE_OS, 16, 2, 0, 24, os_scale(16, 24, 1e-4));
   d.nci_shift = 4;
   layout_t l  = layout_for(&d);
   place(&d, &l);

@@ -169,16 +169,8 @@ static void place_records(eu_desc_t *d, unsigned records, rand_job_t *rj) {
 
 /* Mean statistic on unit-mean exponential cells, by a short Monte Carlo */
 static double mean_stat(unsigned mode, unsigned rank, unsigned nlog2, unsigned p, int one_sided) {
-  uint32_t lead[64], lag[64];
-  double   sum = 0;
-  for (unsigned t = 0; t < 40; t++) {
-    for (unsigned j = 0; j < p; j++) {
-      lead[j] = (uint32_t)(4096.0 * eu_rng_expo(&S.rng));
-      lag[j]  = (uint32_t)(4096.0 * eu_rng_expo(&S.rng));
-    }
-    sum += (double)eu_cfar_stat(mode, rank, nlog2, one_sided ? NULL : lead, lag, p);
-  }
-  double mean = sum / 40.0 / 4096.0;
+  const eu_mc_det_t det  = {mode, p, nlog2, rank};
+  double            mean = eu_mc_mean_stat(&det, one_sided, 40, &S.rng);
   return mean > 1e-6 ? mean : 1e-6;
 }
 

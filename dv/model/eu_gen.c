@@ -202,7 +202,3 @@ void eu_scale(double value, uint32_t *m, uint32_t *e) {
   *m = (uint32_t)q;
   *e = (uint32_t)exp;
 }
-
-double eu_alpha_ca(unsigned cells, double pfa) {
-  return cells * (pow(pfa, -1.0 / cells) - 1.0);
-}

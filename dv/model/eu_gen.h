@@ -68,7 +68,6 @@ void eu_gen_power_map(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsig
                       unsigned headroom);
 
 /* Scale M·2^(E-26) nearest to value, with M as large as E allows */
-void   eu_scale(double value, uint32_t *m, uint32_t *e);
-double eu_alpha_ca(unsigned cells, double pfa);
+void eu_scale(double value, uint32_t *m, uint32_t *e);
 
 #endif

@@ -199,6 +199,29 @@ double eu_mc_closed_scale(const eu_mc_det_t *det, double pfa) {
 }
 
 /* ===========================================================================
+ * Mean statistic
+ * =========================================================================== */
+
+double eu_mc_mean_stat(const eu_mc_det_t *det, int one_sided, unsigned trials, eu_rng_t *rng) {
+  uint32_t lead[64], lag[64];
+  double   sum = 0.0;
+
+  if (det->p > 64 || trials == 0) {
+    fprintf(stderr, "eu_mc_mean_stat: bad arguments\n");
+    exit(2);
+  }
+  for (unsigned t = 0; t < trials; t++) {
+    for (unsigned j = 0; j < det->p; j++) {
+      lead[j] = (uint32_t)(EU_MC_WINDOW_MEAN * eu_rng_expo(rng));
+      lag[j]  = (uint32_t)(EU_MC_WINDOW_MEAN * eu_rng_expo(rng));
+    }
+    sum += (double)eu_cfar_stat(det->mode, det->k, det->nlog2, one_sided ? NULL : lead, lag,
+                                det->p);
+  }
+  return sum / trials / EU_MC_WINDOW_MEAN;
+}
+
+/* ===========================================================================
  * Detection probability
  * =========================================================================== */
 

@@ -64,6 +64,15 @@ double eu_pfa_so(unsigned side, double scale);
 double eu_mc_closed_scale(const eu_mc_det_t *det, double pfa);
 
 /* ===========================================================================
+ * Mean statistic
+ * =========================================================================== */
+
+/* Mean of Z in units of the cell mean, over the given number of windows drawn
+ * from the caller's generator at EU_MC_WINDOW_MEAN. Cells are truncated rather
+ * than rounded, and with one_sided the earlier side is drawn but left out. */
+double eu_mc_mean_stat(const eu_mc_det_t *det, int one_sided, unsigned trials, eu_rng_t *rng);
+
+/* ===========================================================================
  * Detection probability of Swerling I targets
  * =========================================================================== */
 
