@@ -1152,7 +1152,7 @@ static void case_edge_cut_self(void) {
 
 /* Requirement 5: Sum_2 with 16 cells per side and kn = 16 over about 10^6
  * exponential cells. The scale is the model's Monte Carlo multiplier for
- * Pfa = 10^-4 with 10^6 trials (alpha 24.07, M = 49304, E = 11). */
+ * Pfa = 10^-4 with 10^6 trials (alpha 24.07), which make model_report checks. */
 #define FALSE_ALARM_MIN 60
 #define FALSE_ALARM_MAX 140
 
@@ -1189,9 +1189,10 @@ static void case_false_alarm(void) {
     d.peak_en   = 0;
     d.combine   = EU_COMBINE_RANGE;
     d.rec_limit = 4096;
-    set_cfar(&d.rcfar, EU_MODE_SUM, 16, guard[n], 1, 8, 1.0);
-    d.rcfar.m  = 49304;
-    d.rcfar.e  = 11;
+    set_cfar(&d.rcfar, EU_MODE_SUM, EU_FALSE_ALARM_P, guard[n], EU_FALSE_ALARM_NLOG2,
+             EU_FALSE_ALARM_K, 1.0);
+    d.rcfar.m  = EU_FALSE_ALARM_M;
+    d.rcfar.e  = EU_FALSE_ALARM_E;
     layout_t l = layout_for(&d);
     place(&d, &l);
     eu_scene_init(&s, 1048576.0);

@@ -16,6 +16,15 @@
  * interferer at 40 dB stays in 31 bits */
 #define EU_MC_WINDOW_MEAN 4096.0
 
+/* Sum_2 estimator of the RTL false-alarm test and its scale M·2^(E-26), the
+ * Monte Carlo multiplier for Pfa = 10^-4 that make model_report computes. The
+ * report fails when its own figure differs from M and E. */
+#define EU_FALSE_ALARM_P     16u
+#define EU_FALSE_ALARM_NLOG2 1u
+#define EU_FALSE_ALARM_K     8u
+#define EU_FALSE_ALARM_M     49304u
+#define EU_FALSE_ALARM_E     11u
+
 /* Uniform on (0, 1], so that its logarithm is always finite */
 double eu_mc_uniform(eu_rng_t *rng);
 

@@ -150,8 +150,9 @@ static void report_multipliers(void) {
  * 2. Scale of the false-alarm test
  * =========================================================================== */
 
-static void report_false_alarm(void) {
-  const eu_mc_det_t sum2 = {EU_MODE_SUM, SIDE, 1, 8};
+/* Returns 1 when the scale differs from the one the test uses */
+static int report_false_alarm(void) {
+  const eu_mc_det_t sum2 = {EU_MODE_SUM, EU_FALSE_ALARM_P, EU_FALSE_ALARM_NLOG2, EU_FALSE_ALARM_K};
   eu_mc_windows_t   win;
   uint32_t          m, e;
   double            level_pfa;
@@ -161,20 +162,26 @@ static void report_false_alarm(void) {
   double quantized = ldexp((double)m, (int)e - EU_SCALE_BIAS);
 
   double *level = alloc_levels(1, WINDOWS);
-  eu_mc_windows(&win, WINDOWS, SIDE, 0, SEED_CLEAR);
+  eu_mc_windows(&win, WINDOWS, sum2.p, 0, SEED_CLEAR);
   eu_mc_levels(&sum2, 1, &quantized, &win, 0.0, level);
   level_pfa = eu_mc_pfa(level, WINDOWS);
   eu_mc_windows_free(&win);
   free(level);
 
   printf("\n2. Scale of the RTL false-alarm test\n\n");
-  printf("Sum_2, P = %u per side, k = 8 (kn = 16), Pfa = %g, %llu trials, seed %d\n", SIDE, PFA,
-         (unsigned long long)TRIALS, SEED_FALSE);
+  printf("Sum_%u, P = %u per side, k = %u (kn = %u), Pfa = %g, %llu trials, seed %d\n",
+         1u << sum2.nlog2, sum2.p, sum2.k, sum2.k << sum2.nlog2, PFA, (unsigned long long)TRIALS,
+         SEED_FALSE);
   printf("  alpha            %.6f\n", eu_mc_det_alpha(&sum2, s));
   printf("  scale on Z       %.8f\n", s);
   printf("  M, E             %u (0x%04X), %u\n", m, m, e);
   printf("  quantized scale  %.8f\n", quantized);
   printf("  Pfa on %u fresh windows  %.3g\n", WINDOWS, level_pfa);
+
+  int differs = m != EU_FALSE_ALARM_M || e != EU_FALSE_ALARM_E;
+  printf("  M, E of the test %u, %u (%s)\n", EU_FALSE_ALARM_M, EU_FALSE_ALARM_E,
+         differs ? "DIFFERENT" : "equal");
+  return differs;
 }
 
 /* ===========================================================================
@@ -344,7 +351,7 @@ int main(void) {
   eu_mc_windows_free(&win);
 
   report_multipliers();
-  report_false_alarm();
+  int failed = report_false_alarm();
   printf("\n3. Detection probability at CFAR order 16, %u windows per background\n", WINDOWS);
   printf("\nCA reaches Pd = %.1f at %.2f dB SNR without interference.\n", PD, snr_db[0][0]);
   report_pd_table("Homogeneous background", 0, 0);
@@ -353,5 +360,9 @@ int main(void) {
   report_paper();
 
   printf("\nComputed in %.0f s of CPU time.\n", (double)(clock() - start) / CLOCKS_PER_SEC);
-  return 0;
+  if (failed) {
+    printf("\nERROR: the scale of section 2 differs from EU_FALSE_ALARM_M and EU_FALSE_ALARM_E,\n");
+    printf("which the false-alarm test uses (dv/model/eu_mc.h).\n");
+  }
+  return failed;
 }

@@ -39,7 +39,8 @@ stats_scale:
 # Model report
 # =============================================================================
 
-# Printed for reading, not checked, so it is not one of the tests
+# Printed for reading and not one of the tests. It fails only when its Sum_2
+# scale differs from the one that top_false_alarm uses.
 .PHONY: model_report
 
 model_report:
