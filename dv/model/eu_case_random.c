@@ -5,20 +5,52 @@
 /* This file is compiled as part of eu_case.c, ahead of its case table, because
  * it builds its ring with the case state and helpers of that file. */
 
-int  eu_rand_abort_delay(int phase, int index);
+int  eu_rand_plan(int index, int *tag, int *count, int *delay, long long *addr, int *write);
 void eu_rand_event(int index, int kind, long long cycle);
-void eu_rand_abort(int index, long long cycle);
 int  eu_rand_resolve(void);
 
-#define RAND_VALID     36
-#define RAND_ABORTS    4
-#define RAND_RULES     13
-#define RAND_MARGIN    32
-#define RAND_SNAP_MAX  3000
-#define RAND_REC_MAX   600
+#define RAND_VALID      36
+#define RAND_ABORTS     4
+#define RAND_ABORT_ERRS 3
+#define RAND_RULES      13
+#define RAND_SNAP_MAX   3000
+#define RAND_REC_MAX    600
+
+/* Reads are answered no sooner than RAND_RD_LAT_MIN cycles after their
+ * address, so an ABORT written up to RAND_READ_DELAY cycles after a read
+ * address of a job lands before that job can end */
+#define RAND_RD_LAT_MIN 120
+#define RAND_READ_DELAY 100
+
+/* An ABORT whose handshake falls this many cycles or fewer before the
+ * completion write appears on AW or W may be taken or ignored */
+#define RAND_CPL_LEAD   4
+
+/* Abort triggers, as in tb_random.svh */
+enum { TRIG_NONE = 0, TRIG_FETCH, TRIG_BURST, TRIG_ERR_ISSUE, TRIG_ERR_RESP };
+
+/* Order of the abort and the error response on one descriptor */
+enum { ORDER_ERR_FIRST = 0, ORDER_ISSUED, ORDER_ABORT_FIRST, ORDERS };
 
 /* Job events seen on the bus, as reported by the testbench */
-enum { EV_FETCH = 0, EV_DATA, EV_RANGE, EV_CPL, EV_COUNT };
+enum {
+  EV_FETCH = 0,
+  EV_FETCH_END,
+  EV_DATA,
+  EV_DOPPLER_WR,
+  EV_RANGE,
+  EV_CPL,
+  EV_CPL_ISSUE,
+  EV_ERR_ISSUE,
+  EV_ERR_RESP,
+  EV_ABORT,
+  EV_AFTER,
+  EV_LAST_AFTER,
+  EV_COUNT
+};
+
+/* What a planned abort did */
+enum { EFFECT_NONE = 0, EFFECT_ABORTED, EFFECT_AXI, EFFECT_IGNORED, EFFECT_MISSED };
 
 typedef enum {
   ROLE_NORMAL = 0,
@@ -27,22 +59,29 @@ typedef enum {
   ROLE_WIDE_DOPPLER,
   ROLE_INJECT,
   ROLE_ABORT,
+  ROLE_ABORT_ERR,
   ROLE_INVALID
 } role_t;
 
 typedef struct {
   role_t   role;
   int      inject;     /* access class of an injected error, or -1 */
+  int      inj;        /* its entry in the case's injection list, or -1 */
   unsigned rule;       /* validation rule an invalid descriptor breaks */
-  int64_t  delay;      /* abort delay after the fetch, or -1 */
+  int      order;      /* abort and error order of an abort-and-error job */
+  int      trig;       /* abort trigger */
+  unsigned trig_tag;   /* buffer whose bursts are counted */
+  unsigned trig_count; /* burst of that buffer that sets off the abort */
+  unsigned trig_delay; /* cycles from the trigger to the ABORT write */
+  uint32_t bursts[EU_ACC_TAGS];
   int64_t  ev[EV_COUNT];
-  int64_t  abort_at;
+  int      effect;
   unsigned detections;
   int      mid_row;
   int      near_page;
   int      crosses_page;
   int      padded;
-  char     outcome[80];
+  char     outcome[96];
 } rand_job_t;
 
 /* Decks deal every listed value once, in random order, before repeating */
@@ -56,7 +95,7 @@ static struct {
   rand_job_t job[MAX_JOBS];
   unsigned   jobs;
   int        errors;
-  deck_t     dmode, rmode, combine, log2d, nlog2, kcat, gcat, pcat, edge, pass;
+  deck_t     dmode, rmode, combine, log2d, nlog2, kcat, gcat, pcat, edge, pass, order;
   eu_desc_t  poison;
 } R;
 
@@ -230,7 +269,7 @@ static unsigned draw_channels(void) {
   return pick_in(17, 64);
 }
 
-/* Work of a job in cycles, roughly, for the abort delay and the summary */
+/* Work of a job in cycles, roughly, for the summary */
 static uint64_t job_cycles(const eu_desc_t *d, unsigned records) {
   uint64_t D = dsize(d), cycles = 600;
   if (eu_desc_validate(d) != 0) return cycles;
@@ -308,6 +347,64 @@ static int sample_inject(const eu_desc_t *d, eu_acc_t tag, uint64_t *addr) {
   return s.seen != 0;
 }
 
+/* Beats of every buffer in the model's run of a descriptor */
+typedef struct {
+  uint64_t *beat[EU_ACC_TAGS];
+  size_t    count[EU_ACC_TAGS];
+  size_t    room[EU_ACC_TAGS];
+} beats_t;
+
+static void beat_access(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
+                        uint32_t index) {
+  beats_t *b = arg;
+  (void)write;
+  (void)index;
+  if (len == 0) return;
+  for (uint64_t a = addr & ~15ull; a <= ((addr + len - 1) & ~15ull); a += 16) {
+    if (b->count[tag] == b->room[tag]) {
+      b->room[tag] = b->room[tag] ? 2 * b->room[tag] : 1024;
+      b->beat[tag] = realloc(b->beat[tag], b->room[tag] * sizeof(uint64_t));
+    }
+    b->beat[tag][b->count[tag]++] = a;
+  }
+}
+
+static int cmp_beat(const void *a, const void *b) {
+  uint64_t x = *(const uint64_t *)a, y = *(const uint64_t *)b;
+  return x < y ? -1 : x > y;
+}
+
+/* Fewest bursts that can carry every beat of each buffer. A burst covers at
+ * most 16 beats in one 4-KB page, so the greedy cover of the sorted beats is
+ * a lower bound whatever the block's burst plan. */
+static void fewest_bursts(const eu_desc_t *d, uint32_t bursts[EU_ACC_TAGS]) {
+  eu_mem_t    *tmp  = eu_mem_new(EU_FILL_PATTERN);
+  uint64_t     desc = 0xFF00000000ull;
+  uint32_t     w[EU_DESC_WORDS];
+  eu_job_res_t res;
+  beats_t      b;
+  memset(&b, 0, sizeof(b));
+  eu_mem_copy(tmp, S.init);
+  eu_desc_encode(d, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS; i++) eu_mem_wr32(tmp, desc + 4 * i, w[i]);
+  eu_model_job(tmp, desc, EU_PASS_BOTH, &res, beat_access, &b);
+  eu_mem_free(tmp);
+
+  for (unsigned t = 0; t < EU_ACC_TAGS; t++) {
+    bursts[t] = 0;
+    if (b.count[t] == 0) continue;
+    qsort(b.beat[t], b.count[t], sizeof(uint64_t), cmp_beat);
+    for (size_t i = 0; i < b.count[t];) {
+      uint64_t end  = b.beat[t][i] + 256;
+      uint64_t page = (b.beat[t][i] | 4095) + 1;
+      if (end > page) end = page;
+      while (i < b.count[t] && b.beat[t][i] < end) i++;
+      bursts[t]++;
+    }
+    free(b.beat[t]);
+  }
+}
+
 static int needs_doppler(int inject) {
   return inject == EU_ACC_WIN || inject == EU_ACC_CUBE || inject == EU_ACC_DC ||
          inject == EU_ACC_PM_WR;
@@ -328,6 +425,7 @@ static eu_desc_t draw_valid(rand_job_t *rj) {
   if (rj->role == ROLE_WIDE_RANGE) d.pass = EU_PASS_RANGE;
   if (rj->role == ROLE_WIDE_DOPPLER) d.pass = chance(50) ? EU_PASS_DOPPLER : EU_PASS_BOTH;
   if (rj->role == ROLE_ABORT) d.pass = chance(70) ? EU_PASS_BOTH : EU_PASS_DOPPLER;
+  if (rj->role == ROLE_ABORT_ERR && rj->trig == TRIG_BURST) d.pass = EU_PASS_BOTH;
 
   d.irq_en    = chance(70);
   d.snap_en   = needs_records(rj->inject) && rj->inject != EU_ACC_REC ? 1 : chance(35);
@@ -553,8 +651,8 @@ static void shuffle_units(unsigned (*unit)[2], unsigned count) {
 }
 
 static void describe(unsigned n, const eu_desc_t *d, const rand_job_t *rj) {
-  static const char *const role[] = {"",          "many channels", "wide range",
-                                     "wide Doppler", "error",       "abort",
+  static const char *const role[] = {"",      "many channels",   "wide range", "wide Doppler",
+                                     "error", "abort",           "abort and error",
                                      "invalid"};
   static const char *const mode[] = {"CA", "GO", "SO", "OS", "CM", "SUM", "?6", "?7"};
   unsigned                 rule   = eu_desc_validate(d);
@@ -589,13 +687,14 @@ static void summarize(void) {
   unsigned dmode = 0, rmode = 0, comb = 0, dsizes = 0, nsum = 0, pass = 0, edge = 0, rules = 0;
   unsigned injects = 0, aborts = 0, big = 0, pmin = 0, pmax = 0, g0 = 0, g8 = 0, k1 = 0, kp = 0;
   unsigned partial = 0, unaligned = 0, packed = 0, padded = 0, near = 0, cross = 0, peak = 0;
-  unsigned snap = 0, mid = 0, narrow = 0, valid = 0;
+  unsigned snap = 0, mid = 0, narrow = 0, valid = 0, orders = 0;
   for (unsigned n = 0; n < R.jobs; n++) {
     const eu_desc_t  *d  = &S.job[0][n].desc;
     const rand_job_t *rj = &R.job[n];
     unsigned          rule = eu_desc_validate(d);
     if (rj->inject >= 0) injects |= 1u << rj->inject;
     if (rj->role == ROLE_ABORT) aborts++;
+    if (rj->role == ROLE_ABORT_ERR) orders |= 1u << rj->order;
     if (rule) {
       rules |= 1u << rule;
       continue;
@@ -643,9 +742,9 @@ static void summarize(void) {
          "passes, G = 0 in %u and G = 8 in %u, k = 1 in %u and k = p in %u, %u partial tile rows, "
          "%u unaligned starts, %u narrower reported ranges, %u packed and %u padded layouts, %u "
          "buffers near and %u across a 4-KB boundary, %u limits inside a Doppler row, rules %04x, "
-         "errors on %03x, %u aborts\n",
+         "errors on %03x, %u aborts, abort and error orders %x\n",
          S.seed, big, pmin, pmax, g0, g8, k1, kp, partial, unaligned, narrow, packed, padded, near,
-         cross, mid, rules >> 1, injects, aborts);
+         cross, mid, rules >> 1, injects, aborts, orders);
 
   require(R.jobs >= 24 && valid >= 24, "a ring of at least 24 valid jobs");
   require(pass == 0x0E, "every pass selection");
@@ -662,7 +761,87 @@ static void summarize(void) {
   require(mid >= 1, "a record limit inside a Doppler row");
   require(rules == 0x3FFE, "one invalid descriptor for every validation rule");
   require(injects == 0x3FF, "an error on every access class");
-  require(aborts >= 1, "an abort");
+  require(aborts == RAND_ABORTS, "every planned abort");
+  require(orders == (1u << ORDERS) - 1, "an abort and an error on one descriptor in every order");
+}
+
+/* ---------------------------------------------------------------------------
+ * Abort plans
+ * --------------------------------------------------------------------------- */
+
+static int read_tag(unsigned tag) {
+  return tag == EU_ACC_WIN || tag == EU_ACC_CUBE || tag == EU_ACC_PM_RD || tag == EU_ACC_GATHER;
+}
+static int range_tag(unsigned tag) {
+  return tag == EU_ACC_PM_RD || tag == EU_ACC_GATHER || tag == EU_ACC_SNAP || tag == EU_ACC_REC;
+}
+
+/* Abort on a burst of one of the given buffers, at most the fewest bursts the
+ * job makes to it, so the trigger comes before the job can end */
+static int plan_burst(rand_job_t *rj, const unsigned *tags, unsigned count) {
+  unsigned usable[EU_ACC_TAGS], n = 0;
+  for (unsigned i = 0; i < count; i++)
+    if (rj->bursts[tags[i]] > 0) usable[n++] = tags[i];
+  if (n == 0) return 0;
+  rj->trig       = TRIG_BURST;
+  rj->trig_tag   = usable[pick(n)];
+  rj->trig_count = pick_in(1, rj->bursts[rj->trig_tag]);
+  rj->trig_delay = read_tag(rj->trig_tag) ? pick(RAND_READ_DELAY + 1) : 0;
+  return 1;
+}
+
+static void plan_abort(rand_job_t *rj) {
+  static const unsigned data[]    = {EU_ACC_WIN,    EU_ACC_CUBE,   EU_ACC_DC,   EU_ACC_PM_WR,
+                                     EU_ACC_PM_RD,  EU_ACC_GATHER, EU_ACC_SNAP, EU_ACC_REC};
+  static const unsigned doppler[] = {EU_ACC_CUBE, EU_ACC_DC, EU_ACC_PM_WR};
+  static const unsigned window[]  = {EU_ACC_WIN};
+  int                   ahead     = rj->trig == TRIG_BURST;
+
+  rj->trig       = TRIG_FETCH;
+  rj->trig_tag   = EU_ACC_FETCH;
+  rj->trig_count = 1;
+  rj->trig_delay = pick(RAND_READ_DELAY + 1);
+  if (rj->role == ROLE_ABORT) {
+    if (chance(80)) plan_burst(rj, data, 8);
+    return;
+  }
+  switch (rj->order) {
+    case ORDER_ERR_FIRST:
+      rj->trig       = TRIG_ERR_RESP;
+      rj->trig_tag   = (unsigned)rj->inject;
+      rj->trig_delay = 0;
+      break;
+    case ORDER_ISSUED:
+      rj->trig       = TRIG_ERR_ISSUE;
+      rj->trig_tag   = (unsigned)rj->inject;
+      rj->trig_delay = 0;
+      break;
+    default:
+      /* in the fetch, or in a pass that ends before the failing access */
+      if (ahead && range_tag((unsigned)rj->inject)) plan_burst(rj, doppler, 3);
+      else if (ahead) plan_burst(rj, window, 1);
+      break;
+  }
+}
+
+static void describe_plan(unsigned n, const rand_job_t *rj) {
+  static const char *const order[] = {"error response, then the abort",
+                                      "abort after the failing address, before its response",
+                                      "abort ahead of the failing access"};
+  if (rj->trig == TRIG_NONE) return;
+  printf("abort plan %2u: ", n);
+  switch (rj->trig) {
+    case TRIG_FETCH: printf("%u cycles after the fetch address", rj->trig_delay); break;
+    case TRIG_BURST:
+      printf("%u cycles after %s burst %u of at least %u", rj->trig_delay,
+             eu_acc_name[rj->trig_tag], rj->trig_count, rj->bursts[rj->trig_tag]);
+      break;
+    case TRIG_ERR_ISSUE: printf("at the address of the failing burst"); break;
+    default: printf("at the error response, completion write held"); break;
+  }
+  if (rj->role == ROLE_ABORT_ERR)
+    printf(" | %s error, %s", eu_acc_name[rj->inject], order[rj->order]);
+  printf("\n");
 }
 
 static int post_random(void);
@@ -671,9 +850,11 @@ static void case_random(void) {
   static const unsigned modes[6] = {0, 1, 2, 3, 4, 5}, four[4] = {0, 1, 2, 3};
   static const unsigned sizes[5] = {5, 6, 7, 8, 9}, three[3] = {0, 1, 2}, two[2] = {0, 1};
   static const unsigned passes[6] = {1, 2, 3, 3, 2, 3};
+  static const unsigned issued[5] = {EU_ACC_WIN, EU_ACC_CUBE, EU_ACC_DC, EU_ACC_PM_WR,
+                                     EU_ACC_PM_RD};
   unsigned              unit[MAX_JOBS][2], units = 0;
   role_t                role[MAX_JOBS];
-  int                   inject[MAX_JOBS];
+  int                   inject[MAX_JOBS], order[MAX_JOBS];
   unsigned              rule[MAX_JOBS], valid = 0;
 
   memset(&R, 0, sizeof(R));
@@ -687,11 +868,13 @@ static void case_random(void) {
   deck_init(&R.pcat, four, 4);
   deck_init(&R.edge, two, 2);
   deck_init(&R.pass, passes, 6);
+  deck_init(&R.order, three, 3);
 
   /* Units of one or two descriptors: an abort is followed by an ordinary
    * job, which must run as if nothing had happened. */
   unsigned slots = 0;
-#define ADD_SLOT(r, i, v) (role[slots] = (r), inject[slots] = (i), rule[slots] = (v), slots++)
+#define ADD_SLOT(r, i, v) \
+  (role[slots] = (r), inject[slots] = (i), rule[slots] = (v), order[slots] = 0, slots++)
   for (unsigned v = 1; v <= RAND_RULES; v++) {
     unit[units][0] = slots, unit[units++][1] = 1;
     ADD_SLOT(ROLE_INVALID, -1, v);
@@ -715,6 +898,20 @@ static void case_random(void) {
     ADD_SLOT(ROLE_NORMAL, -1, 0);
     valid += 2;
   }
+
+  /* A data error and an abort on one descriptor. The error is never on a
+   * record buffer when the abort is to fall between its address and its
+   * response, because the abort may then drop earlier record writes that
+   * were not yet issued and the count is not fixed. */
+  for (unsigned a = 0; a < RAND_ABORT_ERRS; a++) {
+    int o = (int)deck_draw(&R.order);
+    int c = o == ORDER_ISSUED ? (int)issued[pick(5)] : (int)pick_in(EU_ACC_WIN, EU_ACC_REC);
+    unit[units][0] = slots, unit[units++][1] = 2;
+    ADD_SLOT(ROLE_ABORT_ERR, c, 0);
+    order[slots - 1] = o;
+    ADD_SLOT(ROLE_NORMAL, -1, 0);
+    valid += 2;
+  }
   const role_t extra[3] = {ROLE_BIG, ROLE_WIDE_RANGE, ROLE_WIDE_DOPPLER};
   for (unsigned i = 0; i < 3; i++) {
     unit[units][0] = slots, unit[units++][1] = 1;
@@ -728,6 +925,16 @@ static void case_random(void) {
   }
 #undef ADD_SLOT
   shuffle_units(unit, units);
+
+  /* The first descriptor starts while the ring is still being handed over,
+   * so it carries no abort */
+  for (unsigned u = 1; unit[0][1] == 2 && u < units; u++) {
+    if (unit[u][1] == 1) {
+      unsigned a = unit[0][0], b = unit[0][1];
+      unit[0][0] = unit[u][0], unit[0][1] = unit[u][1];
+      unit[u][0] = a, unit[u][1] = b;
+    }
+  }
 
   /* invalid descriptors share one set of buffers, watched for any access */
   new_ring(0, slots + 1 + pick(24));
@@ -751,12 +958,16 @@ static void case_random(void) {
       rand_job_t *rj = &R.job[n];
       eu_desc_t   d;
       memset(rj, 0, sizeof(*rj));
-      rj->role     = role[s];
-      rj->inject   = inject[s];
-      rj->rule     = rule[s];
-      rj->delay    = -1;
-      rj->abort_at = -1;
+      rj->role   = role[s];
+      rj->inject = inject[s];
+      rj->inj    = -1;
+      rj->rule   = rule[s];
+      rj->order  = order[s];
       for (unsigned e = 0; e < EV_COUNT; e++) rj->ev[e] = -1;
+      if (rj->role == ROLE_ABORT_ERR && rj->order == ORDER_ABORT_FIRST &&
+          (range_tag((unsigned)rj->inject) || rj->inject == EU_ACC_DC ||
+           rj->inject == EU_ACC_PM_WR) && chance(65))
+        rj->trig = TRIG_BURST;
       d = rj->role == ROLE_INVALID ? draw_invalid(rj->rule) : draw_valid(rj);
       add_job(0, &d);
       R.jobs = S.ring[0].count;
@@ -778,18 +989,18 @@ static void case_random(void) {
           add_inject(addr, write, 2 + pick(2));
         }
       }
-      if (S.injects > before)
+      if (S.injects > before) {
+        rj->inj = (int)S.injects - 1;
         printf("error %s on descriptor %u: %s %010llx, response %u\n", eu_acc_name[rj->inject], n,
                S.inj[S.injects - 1].write ? "write" : "read",
                (unsigned long long)S.inj[S.injects - 1].addr, S.inj[S.injects - 1].resp);
-      if (rj->role == ROLE_ABORT) {
-        uint64_t cycles = job_cycles(&d, rj->detections);
-        unsigned x      = pick(100);
-        rj->delay = x < 25 ? pick(300) : x < 80 ? pick_in(300, (unsigned)cycles)
-                                                : pick_in((unsigned)(cycles * 7 / 10),
-                                                          (unsigned)(cycles * 13 / 10));
+      }
+      if (rj->role == ROLE_ABORT || rj->role == ROLE_ABORT_ERR) {
+        fewest_bursts(&d, rj->bursts);
+        plan_abort(rj);
       }
       describe(n, &d, rj);
+      describe_plan(n, rj);
     }
   }
   summarize();
@@ -797,7 +1008,7 @@ static void case_random(void) {
 
   S.post = post_random;
   set_knob("random", 1);
-  set_knob("rd_lat_min", 120);
+  set_knob("rd_lat_min", RAND_RD_LAT_MIN);
   set_knob("rd_lat_max", 200);
   set_knob("wr_lat_min", 10);
   set_knob("wr_lat_max", 200);
@@ -805,12 +1016,22 @@ static void case_random(void) {
 }
 
 /* ===========================================================================
- * Aborts at random cycles
+ * Outcome of each planned abort
  * =========================================================================== */
 
-int eu_rand_abort_delay(int phase, int index) {
-  if (phase != 0 || index < 0 || (unsigned)index >= R.jobs) return -1;
-  return (int)R.job[index].delay;
+int eu_rand_plan(int index, int *tag, int *count, int *delay, long long *addr, int *write) {
+  *tag = *count = *delay = *write = 0;
+  *addr = 0;
+  if (index < 0 || (unsigned)index >= R.jobs) return TRIG_NONE;
+  const rand_job_t *rj = &R.job[index];
+  *tag   = (int)rj->trig_tag;
+  *count = (int)rj->trig_count;
+  *delay = (int)rj->trig_delay;
+  if (rj->inj >= 0) {
+    *addr  = (long long)S.inj[rj->inj].addr;
+    *write = S.inj[rj->inj].write;
+  }
+  return rj->trig;
 }
 
 void eu_rand_event(int index, int kind, long long cycle) {
@@ -818,98 +1039,150 @@ void eu_rand_event(int index, int kind, long long cycle) {
     R.job[index].ev[kind] = cycle;
 }
 
-void eu_rand_abort(int index, long long cycle) {
-  if (index >= 0 && (unsigned)index < R.jobs) R.job[index].abort_at = cycle;
-}
-
 static unsigned dut_code(unsigned n) {
   return EU_CPL_CODE(eu_mem_rd32(S.dut, S.job[0][n].desc_addr + EU_CPL_WORD));
 }
 
 static void resolve_fail(unsigned n, const char *what) {
-  printf("ERROR: random abort at cycle %lld on descriptor %u (fetch %lld, first data access %lld, "
-         "completion %lld): %s, code %u\n",
-         (long long)R.job[n].abort_at, n, (long long)R.job[n].ev[EV_FETCH],
-         (long long)R.job[n].ev[EV_DATA], (long long)R.job[n].ev[EV_CPL], what, dut_code(n));
+  const int64_t *e = R.job[n].ev;
+  printf("ERROR: random abort on descriptor %u at cycle %lld (fetch address %lld, last fetch beat "
+         "%lld, first data address %lld, first range-pass address %lld, failing address %lld, "
+         "error response %lld, completion presented %lld): %s, code %u\n",
+         n, (long long)e[EV_ABORT], (long long)e[EV_FETCH], (long long)e[EV_FETCH_END],
+         (long long)e[EV_DATA], (long long)e[EV_RANGE], (long long)e[EV_ERR_ISSUE],
+         (long long)e[EV_ERR_RESP], (long long)e[EV_CPL_ISSUE], what, dut_code(n));
   R.errors++;
 }
 
-/* Tell the expectation of a job hit by an abort, from the DUT's code and the
- * bus events around the abort */
-static void hit(unsigned n, int64_t at) {
-  job_t      *j    = &S.job[0][n];
-  rand_job_t *rj   = &R.job[n];
-  unsigned    code = dut_code(n);
-  int64_t     fetch_data = rj->ev[EV_FETCH] + eu_case_knob("rd_lat_min");
+/* An injected error that an abort kept the job from reaching leaves the
+ * list, so the check does not ask for it */
+static void drop_inject(int index) {
+  for (unsigned i = (unsigned)index; i + 1 < S.injects; i++) S.inj[i] = S.inj[i + 1];
+  S.injects--;
+  for (unsigned n = 0; n < R.jobs; n++)
+    if (R.job[n].inj > index) R.job[n].inj--;
+}
 
-  if (eu_desc_validate(&j->desc) != 0) {
-    snprintf(rj->outcome, sizeof(rj->outcome), "abort during validation, CONFIG expected");
+/* The outcome of one planned abort from the DUT's code and the bus events
+ * around it. An error response received before the completion write gives
+ * AXI whatever the abort did. Otherwise an ABORT written more than
+ * RAND_CPL_LEAD cycles before the completion write appears must end the job
+ * with ABORTED, one written in those cycles may, and a later one must not. */
+static void judge(unsigned n) {
+  job_t         *j     = &S.job[0][n];
+  rand_job_t    *rj    = &R.job[n];
+  const int64_t *e     = rj->ev;
+  unsigned       code  = dut_code(n);
+  int64_t        at    = e[EV_ABORT];
+  int64_t        cpl   = e[EV_CPL_ISSUE];
+  int            fired = rj->inj >= 0 && S.inj[rj->inj].dut_fired;
+  int            must  = at >= 0 && cpl >= 0 && at < cpl - RAND_CPL_LEAD;
+
+  if (at < 0) {
+    rj->effect = EFFECT_MISSED;
+    snprintf(rj->outcome, sizeof(rj->outcome), "trigger never seen, no abort written");
+    resolve_fail(n, "the planned abort was never written");
     return;
   }
-  if (code == EU_CODE_OK) {
-    snprintf(rj->outcome, sizeof(rj->outcome), "abort as the completion was issued, no effect");
-    if (rj->ev[EV_CPL] >= 0 && at + RAND_MARGIN >= rj->ev[EV_CPL]) return;
-    resolve_fail(n, "the abort was ignored");
-    return;
-  }
-  if (code != EU_CODE_ABORTED) {
-    resolve_fail(n, "code is neither OK nor ABORTED");
+  if (cpl < 0 || e[EV_FETCH] < 0) {
+    rj->effect = EFFECT_MISSED;
+    snprintf(rj->outcome, sizeof(rj->outcome), "bus events missing");
+    resolve_fail(n, "bus events of the job missing");
     j->note = EU_NOTE_ABORT;
     return;
   }
-  if (rj->ev[EV_DATA] < 0) {
+
+  /* an error response arrived: AXI, the first failing address, and the
+   * model's expectation for that error */
+  if (fired) {
+    int first = e[EV_ERR_RESP] >= 0 && e[EV_ERR_RESP] <= at;
+    rj->effect = EFFECT_AXI;
+    snprintf(rj->outcome, sizeof(rj->outcome), "%s, AXI expected",
+             first ? "abort after the error response" : "abort before the error response");
+    if (code != EU_CODE_AXI)
+      resolve_fail(n, "an error response was received, so the code must be AXI");
+    if (rj->trig == TRIG_ERR_RESP && !first)
+      resolve_fail(n, "the abort placed after the error response came before it");
+    if (rj->trig == TRIG_ERR_ISSUE && first)
+      resolve_fail(n, "the abort placed before the error response came after it");
+    if (rj->role == ROLE_ABORT_ERR && rj->order == ORDER_ABORT_FIRST)
+      resolve_fail(n, "the failing access was made after an abort in an earlier step of the job");
+    return;
+  }
+  if (rj->inj >= 0 && code == EU_CODE_ABORTED) drop_inject(rj->inj);
+
+  if (code != EU_CODE_OK && code != EU_CODE_ABORTED) {
+    snprintf(rj->outcome, sizeof(rj->outcome), "no error response, code %u", code);
+    resolve_fail(n, "no error response was received, so the code must be OK or ABORTED");
+    j->note = EU_NOTE_ABORT;
+    return;
+  }
+  if (must && code != EU_CODE_ABORTED) resolve_fail(n, "the abort was ignored");
+  if (!must)
+    printf("NOTE: random abort on descriptor %u landed %lld cycles before its completion write, "
+           "where it need not take effect\n", n, (long long)(cpl - at));
+  if (at >= cpl && code == EU_CODE_ABORTED)
+    resolve_fail(n, "aborted although the completion write was already issued");
+  if (code == EU_CODE_OK) {
+    rj->effect = EFFECT_IGNORED;
+    snprintf(rj->outcome, sizeof(rj->outcome), "no effect, %lld cycles before the completion",
+             (long long)(cpl - at));
+    return;
+  }
+
+  /* ABORTED: what the job may have written */
+  rj->effect = EFFECT_ABORTED;
+  if (at <= e[EV_FETCH_END] && e[EV_DATA] >= 0)
+    resolve_fail(n, "data accessed after an abort in the fetch");
+  if (rj->trig == TRIG_BURST && rj->trig_tag == EU_ACC_WIN && e[EV_DOPPLER_WR] >= 0)
+    resolve_fail(n, "Doppler-pass writes after an abort in the window load");
+  if (rj->trig == TRIG_BURST && !range_tag(rj->trig_tag) && e[EV_RANGE] >= 0)
+    resolve_fail(n, "range-pass accesses after an abort in the Doppler pass");
+  if (e[EV_DATA] < 0) {
     snprintf(rj->outcome, sizeof(rj->outcome), "aborted before any data access");
     j->plan   = EU_PLAN_FETCH;
     j->placed = 1;
-  } else if (at + RAND_MARGIN < fetch_data) {
-    resolve_fail(n, "aborted before its descriptor could arrive, yet made data accesses");
-    j->note = EU_NOTE_ABORT;
-  } else if (rj->ev[EV_RANGE] >= 0 && rj->ev[EV_RANGE] < at) {
+  } else if (e[EV_RANGE] >= 0 && e[EV_RANGE] < at) {
     snprintf(rj->outcome, sizeof(rj->outcome), "aborted in the range pass");
     j->plan   = EU_PLAN_RANGE;
     j->placed = 1;
   } else {
-    snprintf(rj->outcome, sizeof(rj->outcome), "aborted with data accesses made");
+    snprintf(rj->outcome, sizeof(rj->outcome), "aborted in the window load or Doppler pass");
     j->note = EU_NOTE_ABORT;
   }
 }
 
 int eu_rand_resolve(void) {
   int before = R.errors;
-  for (unsigned n = 0; n < R.jobs; n++) {
-    rand_job_t *rj = &R.job[n];
-    int64_t     at = rj->abort_at;
-    if (at < 0) continue;
-    if (rj->ev[EV_CPL] >= 0 && at >= rj->ev[EV_CPL]) {
-      /* after the completion was issued: no effect on this descriptor, but
-       * the next may have started its fetch in the same cycles */
-      snprintf(rj->outcome, sizeof(rj->outcome), "abort after the completion was issued");
-      if (dut_code(n) == EU_CODE_ABORTED) resolve_fail(n, "aborted after its completion was issued");
-      if (n + 1 < R.jobs && R.job[n + 1].ev[EV_FETCH] >= 0 &&
-          R.job[n + 1].ev[EV_FETCH] <= at + RAND_MARGIN && dut_code(n + 1) == EU_CODE_ABORTED) {
-        R.job[n + 1].abort_at = at;
-        hit(n + 1, at);
-      }
-      continue;
-    }
-    hit(n, at);
-  }
+  for (unsigned n = 0; n < R.jobs; n++)
+    if (R.job[n].trig != TRIG_NONE) judge(n);
   return R.errors - before;
 }
 
 static int post_random(void) {
-  unsigned took = 0, planned = 0;
+  unsigned planned = 0, count[EFFECT_MISSED + 1] = {0};
   for (unsigned n = 0; n < R.jobs; n++) {
     const rand_job_t *rj = &R.job[n];
-    if (rj->delay >= 0) planned++;
-    if (rj->outcome[0] == 0) continue;
-    printf("abort on descriptor %u at cycle %lld: %s, code %u\n", n, (long long)rj->abort_at,
-           rj->outcome, dut_code(n));
-    took += dut_code(n) == EU_CODE_ABORTED;
+    const int64_t    *e  = rj->ev;
+    if (rj->trig == TRIG_NONE) continue;
+    planned++;
+    count[rj->effect]++;
+    printf("abort on descriptor %u at cycle %lld, %lld after the fetch address and %lld before "
+           "the completion write, %lld data addresses accepted after it (the last %lld cycles "
+           "after it): %s, code %u\n",
+           n, (long long)e[EV_ABORT], (long long)(e[EV_ABORT] - e[EV_FETCH]),
+           (long long)(e[EV_CPL_ISSUE] - e[EV_ABORT]), (long long)e[EV_AFTER],
+           (long long)(e[EV_AFTER] > 0 ? e[EV_LAST_AFTER] - e[EV_ABORT] : 0), rj->outcome,
+           dut_code(n));
   }
-  printf("random seed %u: %u aborts planned, %u ended a job\n", S.seed, planned, took);
-  if (took == 0) {
-    printf("ERROR: no random abort of seed %u ended a job\n", S.seed);
+  printf("random seed %u: %u aborts planned, %u ended their job with ABORTED, %u met an error "
+         "response of their job, which then ended with AXI as required, %u ignored, %u never "
+         "written\n",
+         S.seed, planned, count[EFFECT_ABORTED], count[EFFECT_AXI], count[EFFECT_IGNORED],
+         count[EFFECT_MISSED]);
+  if (planned != RAND_ABORTS + RAND_ABORT_ERRS) {
+    printf("ERROR: random seed %u planned %u aborts, expected %u\n", S.seed, planned,
+           RAND_ABORTS + RAND_ABORT_ERRS);
     return R.errors + 1;
   }
   return R.errors;
