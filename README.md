@@ -195,20 +195,38 @@ Units not listed have not finished a run on the current RTL.
 
 | Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
 |---|---|---|---|---|---|---|---|---|
-| eu_thr | full | 11,517 | 1,385.0 | +631.2 / +37.1 | +848.4 / +16.1 | 154 min | bbac941 | pass |
 | eu_job | full | 8,844 | 1,012.9 | +736.8 / +23.4 | +836.3 / +16.6 | 72 min | 58eaf5b | pass |
-| eu_det | full | 12,024 | 1,402.2 | +213.8 / +42.0 | +599.7 / +17.1 | 84 min | 58eaf5b | pass |
-| eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_rd | full | 20,241 | 2,389.2 | +405.9 / +47.2 | +764.0 / +20.0 | 193 min | bbac941 | pass |
+| eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
+| eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
+| eu_thr | full | 11,517 | 1,385.0 | +631.2 / +37.1 | +848.4 / +16.1 | 154 min | bbac941 | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
+| eu_det | full | 12,024 | 1,402.2 | +213.8 / +42.0 | +599.7 / +17.1 | 84 min | 58eaf5b | pass |
 | eu_fft_window | 512 points | 9,408 | 998.1 | +444.4 / +41.3 | +782.7 / +18.0 | 100 min | 82adbdc | pass |
-| eu_fft_stage8 | 512 points | 10,267 | 1,161.5 | +589.7 / +33.2 | +1,160.4 / +22.7 | 101 min | 82adbdc | pass |
+| eu_fft_stage0 | 512 points | 1,618 | 166.2 | +859.0 / +53.6 | +1,283.3 / +24.2 | 20 min | a3fb3f6 | pass |
 | eu_fft_stage1 | 512 points | 1,697 | 178.4 | +744.2 / +70.7 | +1,215.2 / +24.3 | 8 min | 82adbdc | pass |
+| eu_fft_stage2 | 512 points | 7,710 | 877.5 | +625.7 / +40.7 | +1,186.5 / +17.8 | 25 min | a3fb3f6 | pass |
+| eu_fft_stage3 | 512 points | 9,159 | 1,048.2 | +522.9 / +36.3 | +1,162.1 / +18.4 | 29 min | a3fb3f6 | pass |
+| eu_fft_stage4 | 512 points | 9,202 | 1,052.2 | +545.8 / +36.4 | +1,154.9 / +19.1 | 32 min | a3fb3f6 | pass |
+| eu_fft_stage5 | 512 points | 9,160 | 1,049.1 | +602.9 / +34.9 | +1,175.0 / +19.9 | 27 min | a3fb3f6 | pass |
+| eu_fft_stage8 | 512 points | 10,267 | 1,161.5 | +589.7 / +33.2 | +1,160.4 / +22.7 | 101 min | 82adbdc | pass |
+| eu_fft_delay1 | 512 points | 578 | 58.0 | +595.3 / +40.4 | +780.1 / +25.4 | 14 min | a3fb3f6 | pass |
+| eu_fft_delay2 | 512 points | 848 | 97.6 | +599.0 / +37.0 | +782.6 / +20.3 | 7 min | a3fb3f6 | pass |
+| eu_fft_delay4 | 512 points | 1,499 | 177.4 | +572.8 / +28.5 | +778.7 / +20.4 | 8 min | a3fb3f6 | pass |
 | eu_fft_delay8 | 512 points | 673 | 42.1 | +585.8 / +19.1 | +772.2 / +17.1 | 5 min | 82adbdc | pass |
+| eu_fft_delay16 | 512 points | 676 | 42.8 | +591.6 / +19.0 | +773.9 / +16.9 | 7 min | a3fb3f6 | pass |
+| eu_fft_delay32 | 512 points | 678 | 42.7 | +534.9 / +26.7 | +745.7 / +15.9 | 6 min | a3fb3f6 | pass |
+| eu_fft_delay64 | 512 points | 796 | 44.3 | +517.2 / +18.8 | +740.2 / +16.7 | 5 min | a3fb3f6 | pass |
+| eu_fft_delay128 | 512 points | 805 | 45.0 | +524.7 / +35.1 | +738.4 / +18.3 | 6 min | a3fb3f6 | pass |
 | eu_fft_dcw | 512 points | 7,561 | 830.3 | +455.6 / +34.5 | +712.0 / +17.2 | 28 min | 82adbdc | pass |
 
-Every run above used the layout configuration without hold_budget.tcl.
-None reached the default buffer budget, so the setting does not change them.
+The runs at commit a3fb3f6 and the eu_ct run used hold_budget.tcl. The
+others ran before it existed, and none of them reached the default buffer
+budget, so the setting does not change them. eu_ct ran in three pieces: its
+clock-tree step first stopped at the default budget and was continued from
+placement with hold_budget.tcl, and its detailed routing was ended once by the
+machine running out of memory and run again from global routing. Its run time
+is the sum of the three.
 The RTL that each run laid out is the same as the current RTL of that unit,
 except that the eu_job run had one more assertion, which synthesis does not
 read. eu_job and eu_det gave the same figures as their earlier runs.
