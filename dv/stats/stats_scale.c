@@ -59,9 +59,10 @@ static unsigned check_alarms(const eu_mc_det_t *det, uint32_t m, uint32_t e, uin
  * Main
  * =========================================================================== */
 
-/* Arguments: MODE P NLOG2 K [PFA], defaults Sum_2 with P = 16 and k = 8 */
+/* Arguments: MODE P NLOG2 K [PFA], by default the false-alarm test's Sum_2 */
 int main(int argc, char **argv) {
-  eu_mc_det_t det = {EU_MODE_SUM, 16, 1, 8};
+  const eu_mc_det_t test = {EU_MODE_SUM, EU_FALSE_ALARM_P, EU_FALSE_ALARM_NLOG2, EU_FALSE_ALARM_K};
+  eu_mc_det_t       det  = test;
   double      pfa = 1e-4;
   char        name[32];
   uint32_t    m, e;
@@ -106,6 +107,17 @@ int main(int argc, char **argv) {
   if (m < 32768 && e > 0) {
     printf("mantissa %u leaves a bit unused\n", m);
     failed = 1;
+  }
+
+  /* Scale that top_false_alarm takes from eu_mc.h */
+  if (det.mode == test.mode && det.p == test.p && det.nlog2 == test.nlog2 && det.k == test.k &&
+      pfa == 1e-4) {
+    int differs = m != EU_FALSE_ALARM_M || e != EU_FALSE_ALARM_E;
+    printf("false-alarm test scale M %u, E %u in eu_mc.h: %s\n", EU_FALSE_ALARM_M,
+           EU_FALSE_ALARM_E, differs ? "DIFFERENT" : "equal");
+    if (differs) failed = 1;
+  } else {
+    printf("false-alarm test scale not compared, the detector or Pfa is not the test's\n");
   }
 
   printf("%s\n", failed ? "TEST FAILED" : "TEST PASSED");

@@ -29,9 +29,10 @@ stats_compare: STATS_RUN  = $(STATS_DIR)/stats_compare
 stats_compare:
 	@$(STATS_TEST)
 
-# Sum_2, P = 16, k = 8, the scale of the RTL false-alarm test
+# The Sum_2 scale of the RTL false-alarm test, from the detector of eu_mc.h,
+# which fails when it differs from EU_FALSE_ALARM_M and EU_FALSE_ALARM_E
 stats_scale: STATS_PROG = stats_scale
-stats_scale: STATS_RUN  = $(STATS_DIR)/stats_scale 5 16 1 8
+stats_scale: STATS_RUN  = $(STATS_DIR)/stats_scale
 stats_scale:
 	@$(STATS_TEST)
 
