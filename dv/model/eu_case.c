@@ -22,6 +22,7 @@
 #define MAX_GROUPS   8
 #define SHOW_MISMATCH 12
 #define MAX_NEED     512
+#define MAX_TRACKED  4096
 
 /* ===========================================================================
  * Case state
@@ -47,6 +48,17 @@ typedef struct {
   uint32_t index;
 } inject_t;
 
+/* Record and snapshot beats of a job whose write bursts were acknowledged
+ * with OKAY. A job is tracked when its record and snapshot buffers overlap no
+ * other job's, so every such beat belongs to it. */
+typedef struct {
+  int       tracked;
+  unsigned  records;
+  unsigned  snap_beats;
+  uint8_t  *record;
+  uint64_t *snapshot;
+} acked_t;
+
 typedef struct {
   unsigned  phase;
   unsigned  slot;
@@ -63,6 +75,7 @@ typedef struct {
   uint64_t  words[EU_ACC_TAGS];
   uint32_t  perf_job;
   int       perf_valid;
+  acked_t   acked;
 } job_t;
 
 typedef struct {
@@ -123,6 +136,9 @@ typedef struct {
 } case_t;
 
 static case_t S;
+
+static void track_free(void);
+static void track_setup(void);
 
 /* ===========================================================================
  * Utilities
@@ -1355,6 +1371,7 @@ int eu_case_build(const char *name, uint32_t seed) {
     return -1;
   }
   free_images();
+  track_free();
   memset(&S, 0, sizeof(S));
   snprintf(S.name, sizeof(S.name), "%s", name);
   S.seed = seed;
@@ -1370,6 +1387,7 @@ int eu_case_build(const char *name, uint32_t seed) {
   set_knob("wr_lat_max", 200);
   set_knob("stall_pct", 20);
   entry->build();
+  track_setup();
   set_knob("budget", (int64_t)(S.work * 4 + 200000));
   eu_mem_copy(S.dut, S.init);
   return 0;
@@ -1426,6 +1444,115 @@ void eu_case_burst(uint64_t addr, unsigned beats) {
   for (unsigned p = 0; p < S.phases; p++)
     for (unsigned n = 0; n < S.ring[p].count; n++)
       if (S.job[p][n].desc_addr + EU_CPL_WORD == addr) S.job[p][n].cpl_bursts++;
+}
+
+/* ---------------------------------------------------------------------------
+ * Acknowledged record and snapshot writes
+ * --------------------------------------------------------------------------- */
+
+static uint64_t snap_span(const eu_desc_t *d, unsigned records) {
+  return d->snap_en ? (uint64_t)d->snap_stride * records : 0;
+}
+
+static int spans_meet(uint64_t a, uint64_t alen, uint64_t b, uint64_t blen) {
+  return alen && blen && a < b + blen && b < a + alen;
+}
+
+static void track_free(void) {
+  for (unsigned p = 0; p < MAX_PHASES; p++)
+    for (unsigned n = 0; n < MAX_JOBS; n++) {
+      free(S.job[p][n].acked.record);
+      free(S.job[p][n].acked.snapshot);
+    }
+}
+
+static void track_setup(void) {
+  for (unsigned p = 0; p < S.phases; p++) {
+    for (unsigned n = 0; n < S.ring[p].count; n++) {
+      job_t           *j = &S.job[p][n];
+      const eu_desc_t *d = &j->desc;
+      acked_t         *a = &j->acked;
+      if (eu_desc_validate(d) != 0 || !(d->pass & EU_PASS_RANGE)) continue;
+      a->records    = d->rec_limit < MAX_TRACKED ? d->rec_limit : MAX_TRACKED;
+      a->snap_beats = d->snap_en ? (4 * d->chan + 15) / 16 : 0;
+      a->tracked    = !d->snap_en || d->snap_stride >= 16 * a->snap_beats;
+      if (spans_meet(d->rec_base, 16ull * a->records, d->snap_base, snap_span(d, a->records)))
+        a->tracked = 0;
+    }
+  }
+
+  /* a buffer shared with another job leaves both untracked */
+  for (unsigned p = 0; p < S.phases; p++) {
+    for (unsigned n = 0; n < S.ring[p].count; n++) {
+      job_t *j = &S.job[p][n];
+      if (!j->acked.records) continue;
+      for (unsigned q = 0; q < S.phases; q++) {
+        for (unsigned m = 0; m < S.ring[q].count; m++) {
+          job_t           *k = &S.job[q][m];
+          const eu_desc_t *x = &j->desc, *y = &k->desc;
+          unsigned         rx = j->acked.records, ry = k->acked.records;
+          if (k == j || !ry) continue;
+          if (spans_meet(x->rec_base, 16ull * rx, y->rec_base, 16ull * ry) ||
+              spans_meet(x->rec_base, 16ull * rx, y->snap_base, snap_span(y, ry)) ||
+              spans_meet(x->snap_base, snap_span(x, rx), y->rec_base, 16ull * ry) ||
+              spans_meet(x->snap_base, snap_span(x, rx), y->snap_base, snap_span(y, ry)))
+            j->acked.tracked = 0;
+        }
+      }
+    }
+  }
+  for (unsigned p = 0; p < S.phases; p++) {
+    for (unsigned n = 0; n < S.ring[p].count; n++) {
+      acked_t *a = &S.job[p][n].acked;
+      if (!a->tracked) continue;
+      a->record   = calloc(a->records + 1, 1);
+      a->snapshot = calloc(a->records + 1, sizeof(uint64_t));
+    }
+  }
+}
+
+static void acked_beat(job_t *j, uint64_t beat) {
+  const eu_desc_t *d = &j->desc;
+  acked_t         *a = &j->acked;
+  uint64_t         off;
+  if (beat >= d->rec_base && (off = beat - d->rec_base) < 16ull * a->records) {
+    a->record[off / 16] = 1;
+    return;
+  }
+  if (d->snap_en && beat >= d->snap_base && (off = beat - d->snap_base) < snap_span(d, a->records)) {
+    uint64_t rest = off % d->snap_stride;
+    if (rest < 16ull * a->snap_beats) a->snapshot[off / d->snap_stride] |= 1ull << (rest / 16);
+  }
+}
+
+/* Called over DPI for every write response the memory gives */
+void eu_case_acked(long long bus_addr, int beats, int resp) {
+  uint64_t addr = (uint64_t)bus_addr & EU_MEM_ADDR_MASK;
+  if (resp >= 2 || beats <= 0) return;
+  for (unsigned p = 0; p < S.phases; p++) {
+    for (unsigned n = 0; n < S.ring[p].count; n++) {
+      job_t           *j = &S.job[p][n];
+      const eu_desc_t *d = &j->desc;
+      if (!j->acked.tracked) continue;
+      uint64_t end = addr + 16ull * (unsigned)beats;
+      if (!spans_meet(addr, end - addr, d->rec_base, 16ull * j->acked.records) &&
+          !spans_meet(addr, end - addr, d->snap_base, snap_span(d, j->acked.records)))
+        continue;
+      for (uint64_t b = addr; b < end; b += 16) acked_beat(j, b);
+      return;
+    }
+  }
+}
+
+/* Leading records whose record beat and every snapshot beat were acknowledged
+ * with OKAY, or -1 when the job is not tracked that far */
+static int64_t acked_prefix(const job_t *j) {
+  const acked_t *a    = &j->acked;
+  uint64_t       full = a->snap_beats >= 64 ? ~0ull : (1ull << a->snap_beats) - 1;
+  if (!a->tracked) return -1;
+  for (unsigned i = 0; i < a->records; i++)
+    if (!a->record[i] || (a->snapshot[i] & full) != full) return i;
+  return a->records < j->desc.rec_limit ? -1 : (int64_t)a->records;
 }
 
 void eu_case_note(unsigned phase, unsigned index, unsigned what) {
@@ -1579,6 +1706,43 @@ static uint64_t inject_addr(const inject_t *in) { return in->dut_fired ? in->dut
 static int      check_errors;
 static uint64_t last_mismatches;
 
+/* REC_COUNT of a job that ended early. It counts records from 0 up to the
+ * first one whose record or snapshot write was not acknowledged with OKAY,
+ * and never reaches limit, the first record that failed or could not be
+ * written. Records from the count to the model's are undefined. */
+static uint32_t early_count(const job_t *j, uint32_t limit, uint32_t records) {
+  const eu_desc_t *d      = &j->desc;
+  uint32_t         dut    = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_REC_COUNT);
+  int64_t          acked  = acked_prefix(j);
+  uint32_t         expect = dut;
+
+  if (acked >= 0) {
+    expect = acked < (int64_t)limit ? (uint32_t)acked : limit;
+    if (dut != expect) {
+      printf("ERROR: %s descriptor %u: REC_COUNT %u, expected %u (%lld leading records "
+             "acknowledged without error, at most %u can count)\n",
+             S.name, j->slot, dut, expect, (long long)acked, limit);
+      check_errors++;
+    }
+    if (expect < limit)
+      printf("NOTE: descriptor %u: record %u was not written and acknowledged before the job "
+             "ended, so REC_COUNT is %u, below %u\n", j->slot, expect, expect, limit);
+  } else {
+    if (dut > limit) {
+      printf("ERROR: %s descriptor %u: REC_COUNT %u exceeds %u\n", S.name, j->slot, dut, limit);
+      check_errors++;
+      expect = limit;
+    }
+    if (limit > 0)
+      printf("NOTE: descriptor %u: acknowledgements not tracked, REC_COUNT %u taken from 0 to "
+             "%u\n", j->slot, expect, limit);
+  }
+  printf("NOTE: descriptor %u ended early, records %u to %u are undefined and masked\n", j->slot,
+         expect, records);
+  if (expect < records) mask_records(d, expect, records);
+  return expect < records ? expect : records;
+}
+
 static void job_expect(job_t *j) {
   eu_job_res_t res;
   trace_t      t = {0, 0};
@@ -1641,8 +1805,7 @@ static void job_expect(job_t *j) {
   eu_model_job(S.exp, j->desc_addr, EU_PASS_BOTH, &res, model_access, &t);
   code = res.rule ? EU_CODE_CONFIG : EU_CODE_OK;
 
-  int      prefix_only = 0;
-  uint32_t rec_exact   = res.records;
+  int prefix_only = 0;
   if (t.hit) {
     inject_t *in = &S.inj[t.inj];
     code         = EU_CODE_AXI;
@@ -1660,15 +1823,12 @@ static void job_expect(job_t *j) {
         }
         mask_doppler_outputs(d);
         res.records = 0;
-        rec_exact   = 0;
         break;
       case EU_ACC_PM_RD:
         prefix_only = 1;
         break;
       default:
-        rec_exact = in->index;
-        mask_records(d, in->index, res.records);
-        res.records = in->index;
+        res.records = early_count(j, in->index, res.records);
         break;
     }
   } else if (j->note == EU_NOTE_ABORT || plan_aborts(plan)) {
@@ -1677,27 +1837,9 @@ static void job_expect(job_t *j) {
     prefix_only = 1;
   }
 
-  if (prefix_only) {
-    uint32_t dut_count = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_REC_COUNT);
-    if (dut_count > res.records) {
-      printf("ERROR: %s descriptor %u: REC_COUNT %u exceeds the %u records of the job\n",
-             S.name, j->slot, dut_count, res.records);
-      check_errors++;
-      dut_count = res.records;
-    }
-    /* aborted before the range pass could write anything */
-    if (!t.hit && plan_before_range(plan) && dut_count != 0) {
-      printf("ERROR: %s descriptor %u aborted before its range pass reports REC_COUNT %u\n",
-             S.name, j->slot, dut_count);
-      check_errors++;
-      dut_count = 0;
-    }
-    printf("NOTE: descriptor %u ended early, records %u to %u are undefined and masked\n", j->slot,
-           dut_count, res.records);
-    mask_records(d, dut_count, res.records);
-    res.records = dut_count;
-  }
-  (void)rec_exact;
+  /* aborted before the range pass could write anything */
+  if (prefix_only)
+    res.records = early_count(j, !t.hit && plan_before_range(plan) ? 0 : res.records, res.records);
 
   /* completion write error */
   for (unsigned i = 0; i < S.injects; i++) {

@@ -42,6 +42,7 @@ unsigned    eu_case_err_read(uint64_t addr);
 unsigned    eu_case_err_write(uint64_t addr, unsigned beats);
 void        eu_case_access(uint64_t addr, int write);
 void        eu_case_burst(uint64_t addr, unsigned beats);
+void        eu_case_acked(long long bus_addr, int beats, int resp);
 void        eu_case_note(unsigned phase, unsigned index, unsigned what);
 unsigned    eu_case_plan(unsigned phase, unsigned index);
 int         eu_case_classify(uint64_t addr, int write);

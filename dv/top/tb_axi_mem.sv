@@ -93,6 +93,8 @@ module tb_axi_mem
   typedef struct {
     longint unsigned due;
     logic [1:0]      resp;
+    logic [39:0]     addr;
+    int unsigned     beats;
   } resp_t;
 
   // ===========================================================================
@@ -315,14 +317,17 @@ module tb_axi_mem
         end
         if (resp != 0) wr_errors++;
         eu_dpi_burst(longint'(b.addr), int'(b.beats));
-        r.due  = cycle + longint'(latency(wr_lat_min_i, wr_lat_max_i));
-        r.resp = resp[1:0];
+        r.due   = cycle + longint'(latency(wr_lat_min_i, wr_lat_max_i));
+        r.resp  = resp[1:0];
+        r.addr  = b.addr;
+        r.beats = b.beats;
         b_queue.push_back(r);
       end
 
       // Write response, in order
       if (bvalid_o && bready_i) begin
         b_free = 1'b1;
+        eu_case_acked(longint'(b_queue[0].addr), int'(b_queue[0].beats), int'(b_queue[0].resp));
         void'(b_queue.pop_front());
         wr_count--;
       end

@@ -40,6 +40,11 @@ package tb_dpi_pkg;
     input longint addr,
     input int beats
   );
+  import "DPI-C" function void eu_case_acked(
+    input longint addr,
+    input int beats,
+    input int resp
+  );
   import "DPI-C" function void eu_dpi_note(
     input int phase,
     input int index,
