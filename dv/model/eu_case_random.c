@@ -11,7 +11,7 @@ int  eu_rand_resolve(void);
 
 #define RAND_VALID      36
 #define RAND_ABORTS     4
-#define RAND_ABORT_ERRS 3
+#define RAND_ABORT_ERRS 4
 #define RAND_RULES      13
 #define RAND_SNAP_MAX   3000
 #define RAND_REC_MAX    600
@@ -850,8 +850,7 @@ static void case_random(void) {
   static const unsigned modes[6] = {0, 1, 2, 3, 4, 5}, four[4] = {0, 1, 2, 3};
   static const unsigned sizes[5] = {5, 6, 7, 8, 9}, three[3] = {0, 1, 2}, two[2] = {0, 1};
   static const unsigned passes[6] = {1, 2, 3, 3, 2, 3};
-  static const unsigned issued[5] = {EU_ACC_WIN, EU_ACC_CUBE, EU_ACC_DC, EU_ACC_PM_WR,
-                                     EU_ACC_PM_RD};
+  static const unsigned records[3] = {EU_ACC_GATHER, EU_ACC_SNAP, EU_ACC_REC};
   unsigned              unit[MAX_JOBS][2], units = 0;
   role_t                role[MAX_JOBS];
   int                   inject[MAX_JOBS], order[MAX_JOBS];
@@ -899,13 +898,14 @@ static void case_random(void) {
     valid += 2;
   }
 
-  /* A data error and an abort on one descriptor. The error is never on a
-   * record buffer when the abort is to fall between its address and its
-   * response, because the abort may then drop earlier record writes that
-   * were not yet issued and the count is not fixed. */
+  /* A data error and an abort on one descriptor, once in every order and
+   * once more between the failing address and its response on a record,
+   * snapshot or gather access. There the abort can drop earlier record
+   * writes that were not yet issued, so REC_COUNT may stop below the failing
+   * record. */
   for (unsigned a = 0; a < RAND_ABORT_ERRS; a++) {
-    int o = (int)deck_draw(&R.order);
-    int c = o == ORDER_ISSUED ? (int)issued[pick(5)] : (int)pick_in(EU_ACC_WIN, EU_ACC_REC);
+    int o = a < ORDERS ? (int)deck_draw(&R.order) : ORDER_ISSUED;
+    int c = a < ORDERS ? (int)pick_in(EU_ACC_WIN, EU_ACC_REC) : (int)records[pick(3)];
     unit[units][0] = slots, unit[units++][1] = 2;
     ADD_SLOT(ROLE_ABORT_ERR, c, 0);
     order[slots - 1] = o;
