@@ -902,10 +902,11 @@ static void case_random(void) {
    * once more between the failing address and its response on a record,
    * snapshot or gather access. There the abort can drop earlier record
    * writes that were not yet issued, so REC_COUNT may stop below the failing
-   * record. */
+   * record. The access of that last one turns with the seed, so seeds 1 to 3
+   * cover all three. */
   for (unsigned a = 0; a < RAND_ABORT_ERRS; a++) {
     int o = a < ORDERS ? (int)deck_draw(&R.order) : ORDER_ISSUED;
-    int c = a < ORDERS ? (int)pick_in(EU_ACC_WIN, EU_ACC_REC) : (int)records[pick(3)];
+    int c = a < ORDERS ? (int)pick_in(EU_ACC_WIN, EU_ACC_REC) : (int)records[S.seed % 3];
     unit[units][0] = slots, unit[units++][1] = 2;
     ADD_SLOT(ROLE_ABORT_ERR, c, 0);
     order[slots - 1] = o;
