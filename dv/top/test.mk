@@ -69,8 +69,11 @@ $(VERIF_LIB): $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) $(VERIF_EXTRA)
 	  -I$(SVDPI_INC) -c $(abspath $(MODEL_SRC) dv/model/eu_dpi.c $(VERIF_EXTRA))
 	rm -f $@ && ar rcs $@ $(VERIF_DIR)/lib/*.o
 
+# Verilator's own make does not see the model library, so the binary is
+# removed first to have it linked again after a change of the model alone
 $(VERIF_OBJ)/Vtb_top: $(TOP_TB_DEPS) $(VERIF_LIB)
 	@mkdir -p $(VERIF_OBJ)
+	rm -f $@
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	  --x-initial unique --x-assign unique --top-module tb_top \
 	  -Mdir $(VERIF_OBJ) -o Vtb_top -f $(VERIF_RTL_F) -Idv/top $(COV_FLAGS) \
