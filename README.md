@@ -209,6 +209,7 @@ Units not listed have not finished a run on the current RTL.
 | eu_fft_stage3 | 512 points | 9,159 | 1,048.2 | +522.9 / +36.3 | +1,162.1 / +18.4 | 29 min | a3fb3f6 | pass |
 | eu_fft_stage4 | 512 points | 9,202 | 1,052.2 | +545.8 / +36.4 | +1,154.9 / +19.1 | 32 min | a3fb3f6 | pass |
 | eu_fft_stage5 | 512 points | 9,160 | 1,049.1 | +602.9 / +34.9 | +1,175.0 / +19.9 | 27 min | a3fb3f6 | pass |
+| eu_fft_stage6 | 512 points | 9,428 | 1,079.5 | +598.1 / +34.6 | +1,171.3 / +21.1 | 51 min | a3fb3f6 | pass |
 | eu_fft_stage8 | 512 points | 10,267 | 1,161.5 | +589.7 / +33.2 | +1,160.4 / +22.7 | 101 min | 82adbdc | pass |
 | eu_fft_delay1 | 512 points | 578 | 58.0 | +595.3 / +40.4 | +780.1 / +25.4 | 14 min | a3fb3f6 | pass |
 | eu_fft_delay2 | 512 points | 848 | 97.6 | +599.0 / +37.0 | +782.6 / +20.3 | 7 min | a3fb3f6 | pass |
