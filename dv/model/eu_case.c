@@ -655,7 +655,7 @@ static void case_reset_mid(void) {
 static void case_err_ring(void) {
   eu_scene_t s;
   new_ring(0, 8);
-  for (unsigned n = 0; n < 4; n++) {
+  for (unsigned n = 0; n < 5; n++) {
     eu_desc_t d = job_default(5, 2, 32 * n + 3, 32);
     layout_t  l = layout_for(&d);
     place(&d, &l);
@@ -673,6 +673,9 @@ static void case_err_ring(void) {
         break;
       case 2: /* descriptor fetch, first beat */
         add_inject(desc, 0, 2);
+        break;
+      case 4: /* last power-map row of the last tile, answered while the Doppler pass drains */
+        add_inject(d.pm_base + 31ull * d.pm_row_stride + 4ull * (d.range_start + 31), 1, 2);
         break;
       default: /* completion write */
         add_inject(desc + EU_CPL_WORD, 1, 3);
@@ -926,6 +929,16 @@ static void case_ordered_modes(void) {
   set_cfar(&d.dcfar, EU_MODE_SUM, 16, 2, 2, 6, 0.25);
   set_cfar(&d.rcfar, EU_MODE_OS, 8, 1, 0, 12, 5.0);
   layout_t l = layout_for(&d);
+  place(&d, &l);
+  standard_scene(&s, &d, 1500, 6);
+  fill_doppler_inputs(&d, &s, EU_WIN_HANN, l.lo, l.hi);
+  add_job(0, &d);
+
+  /* Sum_8 Doppler CFAR, four groups of eight */
+  d = job_default(6, 2, 800, 32);
+  set_cfar(&d.dcfar, EU_MODE_SUM, 16, 2, 3, 3, 0.25);
+  set_cfar(&d.rcfar, EU_MODE_OS, 8, 1, 0, 12, 5.0);
+  l = layout_for(&d);
   place(&d, &l);
   standard_scene(&s, &d, 1500, 6);
   fill_doppler_inputs(&d, &s, EU_WIN_HANN, l.lo, l.hi);
