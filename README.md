@@ -199,6 +199,7 @@ Units not listed have not finished a run on the current RTL.
 | eu_rd | full | 20,241 | 2,389.2 | +405.9 / +47.2 | +764.0 / +20.0 | 193 min | bbac941 | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
+| eu_nci | full | 33,633 | 3,397.8 | -5.8 / +67.3 | +584.4 / +18.2 | 279 min | 51edbfe | fail: WC setup |
 | eu_thr | full | 11,517 | 1,385.0 | +631.2 / +37.1 | +848.4 / +16.1 | 154 min | bbac941 | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
 | eu_det | full | 12,024 | 1,402.2 | +213.8 / +42.0 | +599.7 / +17.1 | 84 min | 58eaf5b | pass |
@@ -226,8 +227,17 @@ others ran before it existed, and none of them reached the default buffer
 budget, so the setting does not change them. eu_ct ran in three pieces: its
 clock-tree step first stopped at the default budget and was continued from
 placement with hold_budget.tcl, and its detailed routing was ended once by the
-machine running out of memory and run again from global routing. Its run time
-is the sum of the three.
+machine running out of memory and run again from global routing. eu_nci's
+detailed routing was stopped twice to free memory and run again from global
+routing. The run time of each is the sum of its pieces.
+
+eu_nci misses setup at the WC corner by 5.8 ps on one path, the recovery check
+of the asynchronous reset at u_wout.bin_addr_q[20]. rst_ni reaches it through
+15 hold buffers, which the removal check at the unit input asks for (see the
+hold padding below), and a reset tree of slow buffers with a slew of 175 ps.
+The setup TNS at WC is -18.0 ps. Its final report also lists max-slew
+violators (up to 387 ps against 320 ps, on a clock leaf buffer), which the
+pass criteria do not cover.
 The RTL that each run laid out is the same as the current RTL of that unit,
 except that the eu_job run had one more assertion, which synthesis does not
 read. eu_job and eu_det gave the same figures as their earlier runs.
