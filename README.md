@@ -261,11 +261,11 @@ should know of.
 
 | Item | Reason |
 |---|---|
-| Layout not complete | eu_ct and eu_nci have not finished a run. eu_ct first stopped in clock-tree hold repair at the resizer's default buffer budget, and was continued from placement with hold_budget.tcl. It then passed the clock tree and global routing, and was ended by the machine running out of memory in detailed routing with eight layouts at once. eu_nci was stopped at the start of detailed routing to free memory. The eu_pk run was ended the same way and its detailed routing was run again from global routing; its run time includes both. |
-| eu_fft parts not all laid out | 5 of eu_fft's 19 parts have passed. The other butterfly stages (0 and 2 to 7, 7,412 to about 9,900 cells after the flow's synthesis) and the delay commutators 1, 2, 4, 16, 32, 64 and 128 have not been run; delay128 failed its first floorplan, whose core was shorter than its macro, and the taller core set for it since has not been run. `make pnr-eu_fft` runs the parts one after another and takes several hours. The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. |
-| eu_cfe not laid out | The reduced build (RefMax 8, 31,821 cells after the flow's synthesis) and eu_cfe_list alone at full size (63,899 cells, past what fits the machine's memory beside other runs) have not been run. At RefMax 16 eu_cfe has 53,925 cells. |
-| Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason. |
-| Gate level on older RTL | `make gate_sim` ran on the make synth netlist of commit 51edbfe, before the eu_thr and eu_rd changes named above; its run on the current netlist was not started, for lack of time. Only top_ca_small at seed 1 has run on the netlist, without the bound checkers or coverage, and with two-state flop models. |
+| eu_nci misses WC setup | The first complete run of eu_nci misses setup at the WC corner by 5.8 ps (TNS -18.0 ps) on the recovery check of its asynchronous reset, as described under the layout table. A second run has not been made. A run of eu_nci takes about 4.5 hours, and its detailed routing peaks at 15.5 GB, so it cannot share the machine with another unit of its size. The eu_pk, eu_ct and eu_nci runs were each stopped at least once by the memory limit and continued from a saved step; their run times are the sums of the pieces. |
+| eu_fft control logic not laid out | The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. `make pnr-eu_fft` runs the 19 parts one after another. |
+| eu_cfe not laid out | The reduced build (RefMax 8, 31,821 cells after the flow's synthesis) has not finished a run. eu_cfe_list alone at full size (63,899 cells) has not been run. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 15.5 GB for eu_nci's 33,633, so eu_cfe_list is expected to need more than the machine's 23 GB. At RefMax 16 eu_cfe has 53,925 cells. |
+| Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason, and the 15 hold buffers on eu_nci's reset input make its failing recovery path. |
+| Gate level on older RTL | `make gate_sim` ran on the make synth netlist of commit 51edbfe, before the eu_thr and eu_rd changes named above. Its run on the current netlist was not started, because its 6 GB build did not fit beside the layouts' detailed routing. Only top_ca_small at seed 1 has run on the netlist, without the bound checkers or coverage, and with two-state flop models. |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as doc/interface.rst section 3.1 states. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2); deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
 | Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. tb_rd sends only single-run window commands, as eu_fft does. |
