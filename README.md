@@ -109,7 +109,7 @@ fixed seeds.
 | Line and branch coverage of rtl/ | at least 90% each | 2,616 of 2,617 lines, 98.7% of branches | `make coverage` |
 | Test-plan cover points | every point hit | 236 of 236 | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11; best detector per CFAR order at 15 dB as in the paper | `make model_report` |
-| `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min | 26 min 27 s | `.ci/run` |
+| `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min | 44 min 8 s | `.ci/run` |
 
 Coverage by unit, from the whole test suite, is listed below. Four
 exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
@@ -132,8 +132,9 @@ The frame row and make gate_sim were measured on the RTL of commit
 51edbfe, before two later changes: the margin clip that eu_thr could never
 reach was removed, and eu_rd's window client became a single-run generator
 (184 flops less, and 2,028.7 against 2,197.2 µm² in `make synth`). Every
-other row comes from the current RTL. The CI time was taken with layouts running
-on the other six cores. `.ci/run` was not timed on eight cores at the
+other row comes from the current RTL. The CI time was taken with up to three layouts
+running on the same machine and not kept off the two cores, at commit 3dd1563.
+An earlier run with the layouts kept on the other six cores took 26 min 27 s. `.ci/run` was not timed on eight cores at the
 current commit.
 
 `make model_report` prints the multipliers of every CFAR mode found by Monte
@@ -211,6 +212,7 @@ Units not listed have not finished a run on the current RTL.
 | eu_fft_stage4 | 512 points | 9,202 | 1,052.2 | +545.8 / +36.4 | +1,154.9 / +19.1 | 32 min | a3fb3f6 | pass |
 | eu_fft_stage5 | 512 points | 9,160 | 1,049.1 | +602.9 / +34.9 | +1,175.0 / +19.9 | 27 min | a3fb3f6 | pass |
 | eu_fft_stage6 | 512 points | 9,428 | 1,079.5 | +598.1 / +34.6 | +1,171.3 / +21.1 | 51 min | a3fb3f6 | pass |
+| eu_fft_stage7 | 512 points | 9,808 | 1,119.0 | +512.8 / +31.3 | +1,132.9 / +18.9 | 69 min | a3fb3f6 | pass |
 | eu_fft_stage8 | 512 points | 10,267 | 1,161.5 | +589.7 / +33.2 | +1,160.4 / +22.7 | 101 min | 82adbdc | pass |
 | eu_fft_delay1 | 512 points | 578 | 58.0 | +595.3 / +40.4 | +780.1 / +25.4 | 14 min | a3fb3f6 | pass |
 | eu_fft_delay2 | 512 points | 848 | 97.6 | +599.0 / +37.0 | +782.6 / +20.3 | 7 min | a3fb3f6 | pass |
