@@ -201,6 +201,7 @@ Units not listed have not finished a run on the current RTL.
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
 | eu_nci | full | 33,633 | 3,397.8 | -5.8 / +67.3 | +584.4 / +18.2 | 279 min | 51edbfe | fail: WC setup |
+| eu_cfe | RefMax 8 | 33,989 | 4,269.6 | +298.7 / +64.4 | +823.3 / +17.3 | 84 min | a3fb3f6 | pass |
 | eu_thr | full | 11,517 | 1,385.0 | +631.2 / +37.1 | +848.4 / +16.1 | 154 min | bbac941 | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
 | eu_det | full | 12,024 | 1,402.2 | +213.8 / +42.0 | +599.7 / +17.1 | 84 min | 58eaf5b | pass |
@@ -231,7 +232,9 @@ clock-tree step first stopped at the default budget and was continued from
 placement with hold_budget.tcl, and its detailed routing was ended once by the
 machine running out of memory and run again from global routing. eu_nci's
 detailed routing was stopped twice to free memory and run again from global
-routing. The run time of each is the sum of its pieces.
+routing. The run time of each is the sum of its pieces. The eu_cfe run was
+paused for global routing and continued from the clock tree, so its run time
+is the sum of its steps' own times.
 
 eu_nci misses setup at the WC corner by 5.8 ps on one path, the recovery check
 of the asynchronous reset at u_wout.bin_addr_q[20]. rst_ni reaches it through
@@ -265,7 +268,7 @@ should know of.
 |---|---|
 | eu_nci misses WC setup | The first complete run of eu_nci misses setup at the WC corner by 5.8 ps (TNS -18.0 ps) on the recovery check of its asynchronous reset, as described under the layout table. A second run has not been made. A run of eu_nci takes about 4.5 hours, and its detailed routing peaks at 15.5 GB, so it cannot share the machine with another unit of its size. The eu_pk, eu_ct and eu_nci runs were each stopped at least once by the memory limit and continued from a saved step; their run times are the sums of the pieces. |
 | eu_fft control logic not laid out | The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. `make pnr-eu_fft` runs the 19 parts one after another. |
-| eu_cfe not laid out | The reduced build (RefMax 8, 31,821 cells after the flow's synthesis) has not finished a run. eu_cfe_list alone at full size (63,899 cells) has not been run. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 15.5 GB for eu_nci's 33,633, so eu_cfe_list is expected to need more than the machine's 23 GB. At RefMax 16 eu_cfe has 53,925 cells. |
+| eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 15.5 GB for eu_nci's 33,633, so eu_cfe_list is expected to need more than the machine's 23 GB. At RefMax 16 eu_cfe has 53,925 cells. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason, and the 15 hold buffers on eu_nci's reset input make its failing recovery path. |
 | Gate level on older RTL | `make gate_sim` ran on the make synth netlist of commit 51edbfe, before the eu_thr and eu_rd changes named above. Its run on the current netlist was not started, because its 6 GB build did not fit beside the layouts' detailed routing. Only top_ca_small at seed 1 has run on the netlist, without the bound checkers or coverage, and with two-state flop models. |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as doc/interface.rst section 3.1 states. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
