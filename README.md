@@ -190,7 +190,7 @@ padding. syn/pnr/hold_budget.tcl raises the resizer's buffer budget for hold
 repair from 20 to 60 percent, without changing a constraint. eu_ct needed
 6,777 hold buffers, and the cell counts below include such buffers.
 
-The runs of this release candidate are listed below. Run times were taken
+The layout runs are listed below. Run times were taken
 with up to eight layouts and the test suite sharing one 8-core machine.
 Units not listed have not finished a run on the current RTL.
 
@@ -243,6 +243,7 @@ hold padding below), and a reset tree of slow buffers with a slew of 175 ps.
 The setup TNS at WC is -18.0 ps. Its final report also lists max-slew
 violators (up to 387 ps against 320 ps, on a clock leaf buffer), which the
 pass criteria do not cover.
+
 The RTL that each run laid out is the same as the current RTL of that unit,
 except that the eu_job run had one more assertion, which synthesis does not
 read. eu_job and eu_det gave the same figures as their earlier runs.
