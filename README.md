@@ -239,7 +239,7 @@ is the sum of its steps' own times.
 eu_nci misses setup at the WC corner by 5.8 ps on one path, the recovery check
 of the asynchronous reset at u_wout.bin_addr_q[20]. rst_ni reaches it through
 15 hold buffers, which the removal check at the unit input asks for (see the
-hold padding below), and a reset tree of slow buffers with a slew of 175 ps.
+hold padding above), and a reset tree of slow buffers with a slew of 175 ps.
 The setup TNS at WC is -18.0 ps. Its final report also lists max-slew
 violators (up to 387 ps against 320 ps, on a clock leaf buffer), which the
 pass criteria do not cover.
