@@ -105,7 +105,7 @@ fixed seeds.
 | Standard-cell area per instance | at most 40,000 µm² | 32,394.8 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +366.1 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
-| top_ca_small on the make synth netlist of commit 51edbfe (261,787 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
+| top_ca_small on the make synth netlist of the current RTL (262,750 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 2,616 of 2,617 lines, 98.7% of branches | `make coverage` |
 | Test-plan cover points | every point hit | 236 of 236 | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11; best detector per CFAR order at 15 dB as in the paper | `make model_report` |
@@ -128,11 +128,9 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | eu_det | 100.0% | 98.7% |
 | common | 100.0% | 98.9% |
 
-The frame row and make gate_sim were measured on the RTL of commit
-51edbfe, before two later changes: the margin clip that eu_thr could never
-reach was removed, and eu_rd's window client became a single-run generator
-(184 flops less, and 2,028.7 against 2,197.2 µm² in `make synth`). Every
-other row comes from the current RTL. The CI time was taken with up to three layouts
+Every row comes from the current RTL. The frame row, make synth, make
+gate_x and make gate_sim were run again on it at commit 263e95a, whose RTL is
+that of every later commit. The CI time was taken with up to three layouts
 running on the same machine and not kept off the two cores, at commit 3dd1563.
 An earlier run with the layouts kept on the other six cores took 26 min 27 s. `.ci/run` was not timed on eight cores at the
 current commit.
@@ -151,7 +149,7 @@ and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area or SRAM is above its limit or any path has less than
 235 ps of setup slack. Hold is not checked before the clock tree is built.
-It took 103 minutes on the loaded 8-core machine for 262,750 cells. The units
+It took 15 minutes on the loaded 8-core machine for 262,750 cells. The units
 are listed below.
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
@@ -256,9 +254,10 @@ pready, pslverr and irq are known through reset and for 64 cycles after it.
 with two-state flop models (syn/gate/asap7_flops.v), the platform's
 combinational cell models and the flops started from random state.
 syn/gate/flop_check.py first checks that every flop type of the netlist has
-a model. The build took 33 minutes and 31 CPU minutes, with a peak of 6.0 GB.
-make gate_x passed on the make synth netlist of the current RTL, and make
-gate_sim on that of commit 51edbfe.
+a model. The build took 49 minutes on the loaded machine, with a peak of 5.3 GB.
+make gate_x and make gate_sim passed on the make synth netlist of the
+current RTL. Only top_ca_small at seed 1 has run on the netlist, without the
+bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
 
@@ -271,11 +270,10 @@ should know of.
 | eu_fft control logic not laid out | The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. `make pnr-eu_fft` runs the 19 parts one after another. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 15.5 GB for eu_nci's 33,633, so eu_cfe_list is expected to need more than the machine's 23 GB. At RefMax 16 eu_cfe has 53,925 cells. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason, and the 15 hold buffers on eu_nci's reset input make its failing recovery path. |
-| Gate level on older RTL | `make gate_sim` ran on the make synth netlist of commit 51edbfe, before the eu_thr and eu_rd changes named above. Its run on the current netlist could start only after the layouts' detailed routing had freed memory, and it had not finished when this README was written. Only top_ca_small at seed 1 has run on the netlist, without the bound checkers or coverage, and with two-state flop models. |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as doc/interface.rst section 3.1 states. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2); deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
 | Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. tb_rd sends only single-run window commands, as eu_fft does. |
 | False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4, and every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
-| Frame figure | `make top_frame` takes about 10 minutes of CPU time (2 h 40 min of wall time on the loaded machine), so it is not in the test command. |
+| Frame figure | `make top_frame` takes about 10 minutes of CPU time (19 min of wall time on the loaded machine), so it is not in the test command. |
 | Mutant runs | A mutant's test stops at its first failed check, so a test that fails and would then hang counts as a kill. No mutant of the table does this. |
