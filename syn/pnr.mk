@@ -41,20 +41,13 @@ pnr_params = $(strip $(if $(filter eu_fft_stage%,$1),Stage $(1:eu_fft_stage%=%),
 # Floorplan settings that differ from config.mk, each with its reason
 #   PNR_UTILIZATION_<part>  core utilization in percent
 #   PNR_DENSITY_<part>      placement density
-#   PNR_SETUP_MARGIN_<part> setup slack in ps that timing repair keeps
 pnr_floorplan = $(if $(PNR_UTILIZATION_$1),CORE_UTILIZATION=$(PNR_UTILIZATION_$1)) \
-                $(if $(PNR_DENSITY_$1),PLACE_DENSITY=$(PNR_DENSITY_$1)) \
-                $(if $(PNR_SETUP_MARGIN_$1),SETUP_SLACK_MARGIN=$(PNR_SETUP_MARGIN_$1))
+                $(if $(PNR_DENSITY_$1),PLACE_DENSITY=$(PNR_DENSITY_$1))
 
 # One register-file macro (28 and 33.6 um tall) is nearly all of these parts,
 # so the square core that 40 percent gives is shorter than the macro.
 PNR_UTILIZATION_eu_fft_delay64  := 15
 PNR_UTILIZATION_eu_fft_delay128 := 15
-
-# Hold repair at the BC corner pads eu_nci's reset input, and the routed
-# parasitics later took 5.8 ps more than that repair left on the WC recovery
-# check. Hold repair here keeps 40 ps of setup slack on the paths it pads.
-PNR_SETUP_MARGIN_eu_nci := 40
 
 # =============================================================================
 # Flow
