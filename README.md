@@ -190,7 +190,10 @@ repair from 20 to 60 percent, without changing a constraint. eu_ct needed
 
 The layout runs are listed below. Run times were taken
 with up to eight layouts and the test suite sharing one 8-core machine.
-Units not listed have not finished a run on the current RTL.
+Units not listed have not finished a run on the current RTL. The eu_pk,
+eu_ct and eu_nci runs in the table were each stopped at least once by the
+memory limit and continued from a saved step, and their run times are the
+sums of the pieces.
 
 | Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -242,6 +245,19 @@ The setup TNS at WC is -18.0 ps. Its final report also lists max-slew
 violators (up to 387 ps against 320 ps, on a clock leaf buffer), which the
 pass criteria do not cover.
 
+A second run of eu_nci, at commit 263e95a with the same RTL, kept 40 ps of
+setup slack in the resizer's timing repair (SETUP_SLACK_MARGIN) so that hold
+repair would leave more room on the padded paths. It took 88.5 min alone on
+6 cores and peaked at 15.5 GB. The recovery path passed (+1,212 ps), but WC
+setup missed by 10.4 ps (TNS -10.4 ps) on another input path, from
+cfg_i[630] through 10 hold buffers and the 40-bit add of pm_base and the
+range start into sweep_addr_q[39], where hold repair had also put buffers
+between the cells of the carry chain. Its other figures were 33,910 cells,
+3,418.9 µm², WC hold +66.8 ps, BC setup +581.8 ps and BC hold +18.3 ps, with
+no router DRC violation and no unrouted net. The setting was dropped again,
+and the table keeps the better first run. Inside eu_top cfg_i comes straight
+from eu_job's shadow registers, so this path has the whole period there.
+
 The RTL that each run laid out is the same as the current RTL of that unit,
 except that the eu_job run had one more assertion, which synthesis does not
 read. eu_job and eu_det gave the same figures as their earlier runs.
@@ -266,7 +282,7 @@ should know of.
 
 | Item | Reason |
 |---|---|
-| eu_nci misses WC setup | The first complete run of eu_nci misses setup at the WC corner by 5.8 ps (TNS -18.0 ps) on the recovery check of its asynchronous reset, as described under the layout table. A second run has not been made. A run of eu_nci takes about 4.5 hours, and its detailed routing peaks at 15.5 GB, so it cannot share the machine with another unit of its size. The eu_pk, eu_ct and eu_nci runs were each stopped at least once by the memory limit and continued from a saved step; their run times are the sums of the pieces. |
+| eu_nci misses WC setup | After two runs eu_nci still misses setup at the WC corner. The best, at commit 51edbfe, misses by 5.8 ps (TNS -18.0 ps) on the recovery check of its asynchronous reset. The second, at 263e95a, misses by 10.4 ps on an input path through hold buffers and a 40-bit add. Both are described under the layout table. Both failing paths start at a unit input that the unit SDC delays by 30% of the period and that hold repair pads, so the fix is expected in the RTL (a registered copy of the start address, or a shorter path from the reset input) or in how the unit SDC models inputs that come from registers. Release 1.0 is not declared while this stands. |
 | eu_fft control logic not laid out | The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. `make pnr-eu_fft` runs the 19 parts one after another. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 15.5 GB for eu_nci's 33,633, so eu_cfe_list is expected to need more than the machine's 23 GB. At RefMax 16 eu_cfe has 53,925 cells. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason, and the 15 hold buffers on eu_nci's reset input make its failing recovery path. |
