@@ -238,3 +238,77 @@ requirements and the plan alone. The findings are listed below.
        high, so no reservation handshake completes during a flush. eu_fft,
        eu_ct and the snapshot gather also hold their ready low then.
      - top_abort_window, tb_ct flush_held_d512
+
+3. Angle estimation
+===================
+
+The plan for angle estimation (eu_ang, the bank loan, 256-byte descriptors
+and 32-byte records) was reviewed in the same way, from the requirements and
+the plan alone, for ordinary operation, limits, errors and mode changes, and
+budgets. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 23
+     - At C = 192 and a 4 x 64 grid the gather takes about 740 cycles per
+       detection at a read latency of 120, not 1,169. The engine estimate
+       left out the real cost of the power sweep (four squares per two
+       words) and the drains of ten stages, so the engine needs 1,050 to
+       1,130 cycles and the 10% target had no fixed figure to be checked
+       against.
+     - High
+     - The budget gives the gather at both latency bounds and the engine at
+       900 to 1,150 cycles. The 10% target is measured with the memory model
+       of the requirements. The sweep may overlap the next transform from a
+       third scratch pair with squaring multipliers of its own. The figures
+       at a fixed latency of 120 and for the 4 x 128 grid are reported.
+     - top_ang_perf (+4.4%), top_ang_perf_fixed, top_ang_perf_wide,
+       tb_ang_eng
+   * - 24
+     - A range-only job with a read latency of 50 cycles confirms its first
+       detection near cycle 130 and scatters samples from cycle 190, while
+       the clear of the grid banks runs to cycle 255 and zeroes cells that
+       were already written.
+     - Medium
+     - The first sample is scattered only after both the table load and the
+       grid clear are complete.
+     - top_ang_latency (reads of 8 to 40 cycles), tb_ang (first sample in
+       the cycle after start, table latency 200)
+   * - 25
+     - With ANG_EN and SNAP_EN, record i waits about 1,000 cycles for its
+       angle while snapshot i+1 is written. An SLVERR on snapshot i+1 that
+       returns before the OKAY of record i freezes the in-order counter at
+       i, where the rule gives i + 1.
+     - Medium
+     - The write order of release 1.0 is kept. The samples of later
+       detections are held in lent banks and written as their snapshot only
+       after the previous record is issued.
+     - top_ang_errors, tb_pkdet (SLVERR on snapshot j after record j-1
+       waited for its angle)
+   * - 26
+     - A release 1.0 driver with a ring of 128-byte descriptors on a block
+       with 256-byte slots has its descriptor 2 run as descriptor 1, and
+       descriptor 1 never completes.
+     - Medium
+     - The ring keeps 128-byte descriptors by default. DESC_SIZE selects 256
+       bytes and is written only while the ring is disabled. ANG_EN in a
+       128-byte ring fails validation (rule 14).
+     - top_ang_formats, tb_job
+   * - 27
+     - Lesser points. Two table entries per 128-bit beat went to one
+       single-port bank, which takes two cycles per beat. Steps 2 and 4 read
+       the twiddle table in the same cycle. "parity(w)" read as w mod 2 puts
+       both butterfly operands in one bank. The accumulator section still
+       allowed 16 banks or two-port macros.
+     - Low
+     - The even and odd entries of a beat go to separate banks, the twiddle
+       ROM has two read ports, parity is the XOR of all bits of w, and the
+       accumulator is stated as 32 single-port banks as built.
+     - tb_ang, tb_ang_eng (bank-conflict assertions), make synth

@@ -23,7 +23,10 @@ the Doppler decision in bit 31 of each word. The range pass reads the power
 map row by row (one Doppler bin at a time), runs a CFAR along range, combines
 both decisions, confirms local maxima and writes detection records. A
 descriptor selects both passes, the Doppler pass alone or the range pass
-alone, in which case the power map is taken from memory.
+alone, in which case the power map is taken from memory. With angle
+estimation enabled, the range pass also estimates the azimuth and elevation
+of every record from its channel snapshot and writes them with the record
+(section 14).
 
 All coordinates are frame coordinates. The descriptor gives a computed range
 [range_start, range_start + range_count) and a reported range inside it.
@@ -132,7 +135,7 @@ with no wait state.
 Offset   Name            Access  Function
 =======  ==============  ======  ==========================================
 0x000    ID              RO      0x45555250
-0x004    VERSION         RO      0x00010000
+0x004    VERSION         RO      0x00010001
 0x008    CTRL            RW      Enable and abort
 0x00C    STATUS          RO      Engine state
 0x010    RING_BASE_LO    RW      Ring base address, bits 31:7
@@ -146,6 +149,7 @@ Offset   Name            Access  Function
 0x030    ERR_ADDR_HI     RO      Bits 39:32 of that address in bits 7:0
 0x034    ERR_INFO        RO      Source and response of that error
 0x038    JOB_COUNT       RO      Descriptors completed since reset
+0x03C    DESC_SIZE       RW      Bytes per descriptor in the ring
 0x040    PERF_SAMPLES    RO      Samples accepted at the FFT input
 0x044    PERF_SPAN       RO      Cycles from the first to the last sample
 0x048    PERF_STALL      RO      Cycles of the Doppler CFAR stall
@@ -158,7 +162,7 @@ The fields are listed below. Every field not listed reads 0.
 Register       Bits    Reset  Access  Field
 =============  ======  =====  ======  ====================================
 VERSION        31:16   1      RO      MAJOR. Release major number
-VERSION        15:0    0      RO      MINOR. Release minor number
+VERSION        15:0    1      RO      MINOR. Release minor number
 CTRL           0       0      RW      ENABLE. The block starts descriptors
                                       while it is set.
 CTRL           1       0      WO      ABORT. Writing 1 aborts the running
@@ -192,6 +196,8 @@ ERR_INFO       6:4     0      RO      Source: 0 descriptor fetch, 1 data
 ERR_INFO       8       0      RO      VALID. Set by the first error after
                                       reset.
 JOB_COUNT      31:0    0      RO      Completions, wrapping
+DESC_SIZE      8:0     128    RW      Descriptor size in bytes, 128 or
+                                      256 (section 5)
 PERF_SAMPLES   31:0    0      RO      See section 13
 PERF_SPAN      31:0    0      RO      See section 13
 PERF_STALL     31:0    0      RO      See section 13
@@ -221,6 +227,10 @@ RING_BASE or RING_SIZE written while ENABLE or BUSY    The write is ignored.
 RING_SIZE written while neither ENABLE nor BUSY        RING_SIZE takes the value, and PROD_IDX
                                                        and CONS_IDX are cleared. A value outside
                                                        2 to 4096 is ignored.
+DESC_SIZE written while ENABLE or BUSY                 The write is ignored.
+DESC_SIZE written while neither ENABLE nor BUSY        DESC_SIZE takes the value if it is 128 or
+                                                       256. Any other value is ignored. PROD_IDX
+                                                       and CONS_IDX are not changed.
 ENABLE cleared while BUSY                              The running descriptor completes normally.
                                                        No further descriptor is started.
 ABORT written while not BUSY                           No effect.
@@ -246,21 +256,27 @@ Descriptor changed in memory while it runs             No effect, except that th
 4. Descriptor ring
 ==================
 
-The ring is an array of RING_SIZE descriptors of 128 bytes at RING_BASE.
-Software fills descriptors, then writes PROD_IDX with the index of the slot
-after the last filled one, modulo RING_SIZE. The ring holds at most
-RING_SIZE - 1 pending descriptors. While ENABLE is set and PROD_IDX differs
-from CONS_IDX, the block runs the descriptor at RING_BASE + 128·CONS_IDX.
+The ring is an array of RING_SIZE descriptors of DESC_SIZE bytes at
+RING_BASE. DESC_SIZE is 128 after reset, so software written for 128-byte
+descriptors runs unchanged. Software fills descriptors, then writes PROD_IDX
+with the index of the slot after the last filled one, modulo RING_SIZE. The
+ring holds at most RING_SIZE - 1 pending descriptors. While ENABLE is set and
+PROD_IDX differs from CONS_IDX, the block runs the descriptor at
+RING_BASE + DESC_SIZE·CONS_IDX.
 
 A descriptor is handled in these steps:
 
-1. The first 96 bytes are fetched as one burst of six beats.
+1. The first 96 bytes are fetched as one burst of six beats, or with
+   DESC_SIZE = 256 the first 144 bytes as one run of nine beats. That run is
+   one burst, split in two only where it crosses a 4-KB boundary, which
+   happens when RING_BASE is not a multiple of 256.
 2. The fields are validated (section 6). A descriptor that fails is not run.
 3. The configuration is latched for the job. Per-job counters are cleared.
 4. If the Doppler pass is selected, the window table is read, then the
    Doppler pass runs and every write of it is acknowledged.
 5. If the range pass is selected, it runs and every write of it is
-   acknowledged.
+   acknowledged. With ANG_EN it includes the channel-table read and the angle
+   estimation of every record (section 14).
 6. The 32-byte completion status (section 7) is written at descriptor offset
    0x60 as one burst of two beats, and its response is awaited.
 7. CONS_IDX advances by one, modulo RING_SIZE. JOB_COUNT increments. The
@@ -273,8 +289,11 @@ completion status is written and before the next descriptor is fetched.
 5. Descriptor layout
 ====================
 
-The descriptor is 24 words of configuration followed by 8 words of status.
-Reserved bits are ignored and should be written as 0. The words are listed
+A 128-byte descriptor is 24 words of configuration followed by 8 words of
+status. A 256-byte descriptor holds the same 32 words in its first half and
+further configuration words from offset 0x80, which the block reads only
+with DESC_SIZE = 256. Reserved bits are ignored and should be written as 0,
+except that ANG_EN is checked in both sizes (rule 14). The words are listed
 below.
 
 ======  =================  =============================================
@@ -282,7 +301,7 @@ Offset  Word               Fields
 ======  =================  =============================================
 0x00    CTRL               PASS 1:0, IRQ_EN 2, SNAP_EN 3, PEAK_EN 4,
                            EDGE 5, COMBINE 7:6, FFT_LOG2 11:8,
-                           NCI_SHIFT 20:16
+                           NCI_SHIFT 20:16, ANG_EN 24
 0x04    GEOM               CHANNELS 8:0, STAGE_SCALE 24:16
 0x08    RANGE              RANGE_START 9:0, RANGE_COUNT 26:16
 0x0C    REPORT             REP_START 9:0, REP_COUNT 26:16
@@ -309,6 +328,11 @@ Offset  Word               Fields
 0x58    SNAP_STRIDE        Bytes between snapshots
 0x5C    WIN_BASE           Window table base, bits 31:0
 0x60    STATUS             Written by the block (section 7)
+0x80    ANG                A_LOG2 2:0, ROWS 8:4, E_LOG2 14:12,
+                           AZ_SCALE 22:16, EL_SCALE 28:24
+0x84    TBL_BASE           Channel table base, bits 31:0
+0x88    TBL_BASE_HI        Channel table base bits 39:32 in 7:0
+0x8C    reserved           Read by the block, ignored
 ======  =================  =============================================
 
 The meaning and legal values of the fields are given below.
@@ -338,6 +362,14 @@ MODE          0 CA, 1 GO, 2 SO, 3 OS, 4 censored mean (CM), 5 Sum-n (SUM)
 K             Rank k for OS, CM and SUM
 M, E          Threshold scale M·2^(E-26), M unsigned 16 bits, E 0 to 31
 KE            Rank at a one-sided range edge for OS, CM and SUM
+ANG_EN        Estimate azimuth and elevation for every record (section 14)
+A_LOG2        log2 of the azimuth columns A of the channel grid (3 to 7)
+ROWS          Elevation rows of the channel grid (1 to 16)
+E_LOG2        log2 of the elevation FFT size E (0 to 5). E = 1 turns the
+              elevation FFT off.
+AZ_SCALE      Bit s halves the output of azimuth FFT stage s
+EL_SCALE      Bit s halves the output of elevation FFT stage s
+TBL_BASE      Channel table base (section 8)
 ============  ===========================================================
 
 6. Validation
@@ -372,6 +404,11 @@ Rule  Condition for acceptance
 12    Range CFAR: for OS and CM 1 ≤ K ≤ 2P, for SUM 1 ≤ K ≤ 2P/n
 13    Range CFAR with EDGE = 1: for OS and CM 1 ≤ KE ≤ P, for SUM
       1 ≤ KE ≤ P/n
+14    ANG_EN = 0, or DESC_SIZE = 256
+15    ANG_EN = 0, or PASS is 2 or 3
+16    With ANG_EN: A_LOG2 is 3 to 7, ROWS is 1 to 16, ROWS·2^A_LOG2 ≤ 512,
+      E_LOG2 is 0 to 5, and 2^E_LOG2 ≥ ROWS unless E_LOG2 = 0
+17    With ANG_EN: TBL_BASE is a multiple of 16
 ====  ==========================================================================
 
 K and KE are not used in CA, GO and SO, and NLOG2 is used only in SUM. OS
@@ -394,7 +431,8 @@ Offset  Word             Fields
 0x74    ERR_ADDR         Failing address bits 31:0
 0x78    ERR_INFO         Failing address bits 39:32 in 7:0, write 8,
                          response 10:9
-0x7C    reserved         0
+0x7C    ANG_SAT          Angle saturations, saturating (section 14). 0 without
+                         ANG_EN.
 ======  ===============  ======================================================
 
 The codes are listed below.
@@ -435,8 +473,9 @@ Cube           CUBE_BASE + c·CUBE_CHAN_STRIDE + m·CUBE_CHIRP_STRIDE + 4r     r
 Window table   WIN_BASE + 2m, 16-bit unsigned, 1.0 is 32768                  read
 Doppler cube   DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4k           write, gather
 Power map      PM_BASE + k·PM_ROW_STRIDE + 4r                                write or read
-Records        REC_BASE + 16·i for record i                                  write
+Records        REC_BASE + 16·i for record i, REC_BASE + 32·i with ANG_EN     write
 Snapshots      SNAP_BASE + i·SNAP_STRIDE + 4c for record i                   write
+Channel table  TBL_BASE + 8c, two words per channel                          read
 =============  ============================================================  ==============
 
 The Doppler pass reads the cube only for r in the computed range, m from 0
@@ -444,10 +483,11 @@ to D-1 and c from 0 to C-1, and writes the Doppler cube and the power map
 only for r in the computed range. The power-map word is the accumulated
 power in bits 30:0 and the Doppler decision in bit 31. The range pass reads
 the power map for the computed range and every Doppler bin, and reads the
-Doppler cube only for snapshots. Bytes of a partial beat outside the
+Doppler cube only for the gathers of SNAP_EN and ANG_EN. With ANG_EN it
+also reads the channel table once. Bytes of a partial beat outside the
 computed range are written with their strobes low.
 
-A record is 16 bytes, laid out as below.
+A record is 16 bytes, or 32 bytes with ANG_EN, laid out as below.
 
 ======  =====  ==========================================================
 Word    Bits   Field
@@ -462,11 +502,36 @@ Word    Bits   Field
 2       31:0   Noise statistic Z, bits 31:0
 3       5:0    Noise statistic Z, bits 37:32
 3       31:16  Threshold margin (section 10.6)
+4       6:0    Azimuth bin u* (ANG_EN only, words 4 to 7)
+4       20:16  Elevation bin v*
+4       31     ANG_VALID. P[u*] is not 0.
+5       15:0   Lq(P[u* - 1])
+5       31:16  Lq(P[u*])
+6       15:0   Lq(P[u* + 1])
+6       31:16  Lq(Q[v* - 1])
+7       15:0   Lq(Q[v*])
+7       31:16  Lq(Q[v* + 1])
 ======  =====  ==========================================================
+
+The angle words are defined in section 14.
 
 A snapshot holds the C Doppler-cube elements of the record's cell,
 channel 0 first, read from the Doppler cube in memory. The last beat of a
 snapshot is written with the strobes of its valid elements only.
+
+The channel table has one entry of two words for each channel c, 0 to C-1,
+laid out as below.
+
+======  =====  ==========================================================
+Word    Bits   Field
+======  =====  ==========================================================
+0       15:0   Calibration g_c, I part, Q1.15 two's complement
+0       31:16  Calibration g_c, Q part
+1       6:0    COL. Azimuth column of the channel in the grid
+1       11:8   ROW. Elevation row of the channel in the grid
+1       15     EN. The channel takes part in angle estimation
+1       27:16  F_c. TDM phase fraction, 4096·t_c/N_tx for transmit slot t_c
+======  =====  ==========================================================
 
 9. Doppler pass arithmetic
 ==========================
@@ -661,16 +726,24 @@ Detections outside [REP_START, REP_START + REP_COUNT) are discarded and not
 counted anywhere. The others are numbered in (Doppler, range) order, that is
 by k first and then by r, from 0. Detection i is written as record i when
 i < REC_LIMIT. A detection with i ≥ REC_LIMIT is dropped: it sets
-OVERFLOW and increments DROPPED, and no memory is written for it. With
-SNAP_EN = 1 the snapshot of record i is written before the record.
+OVERFLOW and increments DROPPED, and no memory is written for it and nothing
+is gathered for it.
+
+With SNAP_EN = 1 or ANG_EN = 1 the C elements of every record's cell are
+gathered from the Doppler cube. With SNAP_EN = 1 they are written as the
+record's snapshot. The writes of records and snapshots are issued in the
+order snapshot 0, record 0, snapshot 1, record 1 and so on, with no snapshot
+when SNAP_EN = 0. With ANG_EN = 1 a record is issued only once its angle
+result is known, and the snapshot that follows it is issued after it.
 
 11.3 Record count
 -----------------
 
 REC_COUNT is the number of records, from record 0 upwards, whose record
-write and, with SNAP_EN = 1, whose snapshot reads and snapshot write were
-all acknowledged without error. It stops at the first record that fails.
-Memory beyond the counted records is undefined after an error or an abort.
+write, whose gather reads (with SNAP_EN = 1 or ANG_EN = 1) and whose snapshot
+write (with SNAP_EN = 1) were all acknowledged without error. It stops at the
+first record that fails. Memory beyond the counted records is undefined after
+an error or an abort.
 
 12. Errors, abort and flush
 ===========================
@@ -683,9 +756,9 @@ Event                                            Action
 Validation fails                                 No data access. Completion with CONFIG. The
                                                  next descriptor runs.
 SLVERR or DECERR on a data read or write of a    Flush. Completion with AXI and the first
-job (window table, cube, power map, snapshot     failing address. The next descriptor runs.
-gather, Doppler cube, power map, snapshot or
-record write)
+job (window table, cube, power map, channel      failing address. The next descriptor runs.
+table, gather, Doppler cube, power map,
+snapshot or record write)
 Abort while BUSY and before the completion       Flush. Completion with ABORTED, or with AXI
 write is issued                                  if an error response of the job arrives
                                                  before the completion write. The next
@@ -739,3 +812,73 @@ PERF_JOB      Cycles from the first cycle of the descriptor fetch request to
 
 The FFT input rate is PERF_SAMPLES / (2·PERF_SPAN), against two samples per
 cycle.
+
+14. Angle estimation
+====================
+
+With ANG_EN = 1 the range pass estimates the azimuth and elevation of every
+record from the C gathered elements of its cell. The virtual channels are
+placed on a grid of ROWS elevation rows by A = 2^A_LOG2 azimuth columns by
+the channel table. E = 2^E_LOG2 is the elevation FFT size, D = 2^FFT_LOG2
+and L = FFT_LOG2. The arithmetic below is exact, uses rhe, sat16 and the
+twiddle table T of section 9, and must be reproduced bit for bit.
+
+14.1 Channel table
+------------------
+
+The table (section 8) is read once per job, at the start of the range pass,
+as one run of 2C elements from TBL_BASE. Its order against the power-map
+reads of the range pass is free. The table must not change in memory while
+the job runs.
+
+14.2 Arithmetic
+---------------
+
+For the record at (k, r), s_c is the Doppler-cube element of (k, r) for
+channel c, as gathered, and k_s is k for k < D/2 and k - D otherwise.
+Complex products are exact, with re = a.re·b.re - a.im·b.im and
+im = a.re·b.im + a.im·b.re, and rhe and sat16 apply to each part.
+
+1. Calibration: y_c = sat16(rhe(s_c·g_c, 15)).
+2. TDM Doppler compensation: θ_c = rhe(k_s·F_c, L + 3) mod 512, taken in
+   0 to 511. T'(θ) is T[θ] for θ < 256 and the negated T[θ - 256]
+   (both parts) otherwise. y'_c = sat16(rhe(y_c·T'(θ_c), 14)). With F_c = 0
+   the sample is unchanged. A channel of transmit slot t_c is taken to be
+   sent t_c/N_tx of a chirp period after slot 0, so a target in Doppler bin
+   k_s gives it an extra phase of 2π·k_s·t_c/(N_tx·D). Because
+   T[θ] = exp(-2πi·θ/512), the product with T'(θ_c) removes that phase.
+3. Scatter: the grid G[e][a], e < ROWS and a < A, starts at 0. For c = 0 to
+   C-1 in turn, a channel with EN = 1, ROW < ROWS and COL < A sets
+   G[ROW][COL] = y'_c, so a later channel overwrites an earlier one on the
+   same cell. Other channels are not used.
+4. Azimuth FFT: every row e is transformed by the procedure of section 9.2
+   with A_LOG2 stages, A[p] = G[e][bitrev_A_LOG2(p)] and AZ_SCALE in place of
+   STAGE_SCALE, giving X_e[u] for u = 0 to A-1. Bits of AZ_SCALE from A_LOG2
+   upwards are ignored.
+5. Azimuth power: P[u] = Σ over e < ROWS of (X_e[u].re² + X_e[u].im²),
+   exact (at most 36 bits). u* is the lowest u with the largest P[u].
+6. Elevation FFT: z[e] = X_e[u*] for e < ROWS and e < E, and 0 for
+   ROWS ≤ e < E. Z is the E-point transform of z by the procedure of
+   section 9.2 with E_LOG2 stages and EL_SCALE in place of STAGE_SCALE. With
+   E = 1 there is no stage and Z[0] = z[0] = X_0[u*].
+   Q[v] = Z[v].re² + Z[v].im² (at most 32 bits), and v* is the lowest v with
+   the largest Q[v].
+7. Result: u*, v*, ANG_VALID = (P[u*] ≠ 0), and the six values
+   Lq(P[u* - 1]), Lq(P[u*]), Lq(P[u* + 1]), Lq(Q[v* - 1]), Lq(Q[v*]) and
+   Lq(Q[v* + 1]), with the neighbours of u* taken modulo A and those of v*
+   modulo E. Lq is that of section 10.6, and Lq(0) is written as 0xFFFF.
+
+Steps 1 and 2 are computed for every channel 0 to C-1, including channels
+that step 3 does not use. Every clip of a real value by sat16 in steps 1, 2,
+4 and 6 increments the angle saturation count, which the completion status reports as ANG_SAT,
+saturating at 2^32 - 1.
+
+14.3 Records and writes
+-----------------------
+
+With ANG_EN the records are 32 bytes, with the angle words 4 to 7 of
+section 8, and the gather runs whether or not SNAP_EN is set. Without
+SNAP_EN the gathered elements are used for the angle alone, no snapshot is
+written and bit 31 of record word 0 is 0. The write order and REC_COUNT
+follow sections 11.2 and 11.3. An error response on the channel-table read
+ends the job with AXI, as any data read error does.

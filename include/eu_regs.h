@@ -24,13 +24,14 @@
 #define EU_REG_ERR_ADDR_HI   0x030u
 #define EU_REG_ERR_INFO      0x034u
 #define EU_REG_JOB_COUNT     0x038u
+#define EU_REG_DESC_SIZE     0x03Cu
 #define EU_REG_PERF_SAMPLES  0x040u
 #define EU_REG_PERF_SPAN     0x044u
 #define EU_REG_PERF_STALL    0x048u
 #define EU_REG_PERF_JOB      0x04Cu
 
 #define EU_ID_VALUE          0x45555250u
-#define EU_VERSION_VALUE     0x00010000u
+#define EU_VERSION_VALUE     0x00010001u
 
 /* ---------------------------------------------------------------------------
  * Register fields
@@ -49,6 +50,8 @@
 #define EU_RING_BASE_ALIGN   128u
 #define EU_RING_SIZE_MIN     2u
 #define EU_RING_SIZE_MAX     4096u
+#define EU_DESC_SIZE_SMALL   128u
+#define EU_DESC_SIZE_LARGE   256u
 
 #define EU_IRQ_DONE          (1u << 0)
 #define EU_IRQ_JOB_ERR       (1u << 1)
@@ -94,6 +97,9 @@
 #define EU_DESC_SNAP_STRIDE  0x58u
 #define EU_DESC_WIN_BASE     0x5Cu
 #define EU_DESC_STATUS       0x60u
+#define EU_DESC_ANG          0x80u
+#define EU_DESC_TBL_BASE     0x84u
+#define EU_DESC_TBL_BASE_HI  0x88u
 
 /* ---------------------------------------------------------------------------
  * Descriptor fields
@@ -111,6 +117,7 @@
 #define EU_CTRL_COMBINE(v)   (((uint32_t)(v) & 0x3u) << 6)
 #define EU_CTRL_FFT_LOG2(v)  (((uint32_t)(v) & 0xFu) << 8)
 #define EU_CTRL_NCI_SHIFT(v) (((uint32_t)(v) & 0x1Fu) << 16)
+#define EU_CTRL_ANG_EN       (1u << 24)
 
 #define EU_COMBINE_AND       0u
 #define EU_COMBINE_OR        1u
@@ -137,6 +144,17 @@
 #define EU_EDGE_SCALE(m, e, ke) (EU_SCALE(m, e) | (((uint32_t)(ke) & 0x7Fu) << 24))
 #define EU_SCALE_BIAS        26
 
+#define EU_ANG(a_log2, rows, e_log2, az_scale, el_scale)                    \
+  (((uint32_t)(a_log2) & 0x7u) | (((uint32_t)(rows) & 0x1Fu) << 4) |         \
+   (((uint32_t)(e_log2) & 0x7u) << 12) | (((uint32_t)(az_scale) & 0x7Fu) << 16) | \
+   (((uint32_t)(el_scale) & 0x1Fu) << 24))
+
+/* Channel table entry, word 1 */
+#define EU_TBL_POS(col, row, en, frac)                                       \
+  (((uint32_t)(col) & 0x7Fu) | (((uint32_t)(row) & 0xFu) << 8) |             \
+   ((en) ? (1u << 15) : 0u) | (((uint32_t)(frac) & 0xFFFu) << 16))
+#define EU_TBL_ENTRY_BYTES   8u
+
 /* ---------------------------------------------------------------------------
  * Completion status
  * --------------------------------------------------------------------------- */
@@ -148,6 +166,7 @@
 #define EU_CPL_NCI_SAT       0x70u
 #define EU_CPL_ERR_ADDR      0x74u
 #define EU_CPL_ERR_INFO      0x78u
+#define EU_CPL_ANG_SAT       0x7Cu
 
 #define EU_CPL_CODE(v)       ((v) & 0xFFu)
 #define EU_CPL_OVERFLOW      (1u << 8)
@@ -170,5 +189,12 @@
 #define EU_REC_RFLAG         (1u << 29)
 #define EU_REC_EDGE          (1u << 30)
 #define EU_REC_SNAP          (1u << 31)
+
+/* Angle words of a 32-byte record (ANG_EN) */
+#define EU_REC_BYTES_ANG     32u
+#define EU_REC_AZ_BIN(w4)    ((w4) & 0x7Fu)
+#define EU_REC_EL_BIN(w4)    (((w4) >> 16) & 0x1Fu)
+#define EU_REC_ANG_VALID     (1u << 31)
+#define EU_LQ_OF_ZERO        0xFFFFu
 
 #endif
