@@ -202,3 +202,149 @@ void eu_scale(double value, uint32_t *m, uint32_t *e) {
   *m = (uint32_t)q;
   *e = (uint32_t)exp;
 }
+
+/* ===========================================================================
+ * Angle scenes
+ * =========================================================================== */
+
+void eu_grid_init(eu_grid_t *g, const eu_desc_t *desc, unsigned slots) {
+  unsigned a_cols = 1u << desc->a_log2;
+  memset(g, 0, sizeof(*g));
+  g->rows   = desc->rows;
+  g->a_log2 = desc->a_log2;
+  g->e_log2 = desc->e_log2;
+  g->chan   = desc->chan > EU_GRID_CHANNELS ? EU_GRID_CHANNELS : desc->chan;
+  g->slots  = slots ? slots : 1;
+  for (unsigned c = 0; c < g->chan; c++) {
+    g->row[c]    = g->rows ? (c / a_cols) % g->rows : 0;
+    g->col[c]    = c % a_cols;
+    g->en[c]     = 1;
+    g->slot[c]   = c * g->slots / g->chan;
+    g->frac[c]   = (uint32_t)lround(4096.0 * g->slot[c] / g->slots) & 0xFFFu;
+    g->err_re[c] = 1.0;
+    g->err_im[c] = 0.0;
+    g->gain[c]   = 32767u;
+  }
+}
+
+void eu_grid_place(eu_grid_t *g, unsigned c, unsigned row, unsigned col, unsigned en) {
+  if (c >= g->chan) return;
+  g->row[c] = row;
+  g->col[c] = col;
+  g->en[c]  = en;
+}
+
+void eu_grid_shuffle(eu_grid_t *g, eu_rng_t *rng) {
+  unsigned cells = g->rows << g->a_log2;
+  unsigned order[512];
+  if (g->chan > cells) return;
+  for (unsigned i = 0; i < cells; i++) order[i] = i;
+  for (unsigned i = cells - 1; i > 0; i--) {
+    unsigned j = eu_rng_below(rng, i + 1), t = order[i];
+    order[i]   = order[j];
+    order[j]   = t;
+  }
+  for (unsigned c = 0; c < g->chan; c++) {
+    g->row[c] = order[c] >> g->a_log2;
+    g->col[c] = order[c] & ((1u << g->a_log2) - 1u);
+  }
+}
+
+void eu_grid_errors(eu_grid_t *g, eu_rng_t *rng, double gain_spread, double phase_spread) {
+  for (unsigned c = 0; c < g->chan; c++) {
+    double mag   = 1.0 + gain_spread * eu_rng_uniform(rng);
+    double phase = phase_spread * (2.0 * eu_rng_uniform(rng) - 1.0);
+    g->err_re[c] = mag * cos(phase);
+    g->err_im[c] = mag * sin(phase);
+
+    /* the inverse has magnitude at most 1, so only the +1 corner needs clipping */
+    double   inv_re = cos(-phase) / mag, inv_im = sin(-phase) / mag;
+    uint32_t gi     = (uint16_t)clip16(32768.0 * inv_re);
+    uint32_t gq     = (uint16_t)clip16(32768.0 * inv_im);
+    g->gain[c]      = gi | (gq << 16);
+  }
+}
+
+void eu_grid_words(const eu_grid_t *g, uint32_t *table) {
+  for (unsigned c = 0; c < g->chan; c++) {
+    table[2 * c]     = g->gain[c];
+    table[2 * c + 1] = EU_TBL_POS(g->col[c], g->row[c], g->en[c], g->frac[c]);
+  }
+}
+
+void eu_grid_table(eu_mem_t *mem, const eu_grid_t *g, uint64_t tbl_base) {
+  uint32_t table[2 * EU_GRID_CHANNELS];
+  eu_grid_words(g, table);
+  for (unsigned n = 0; n < 2 * g->chan; n++) eu_mem_wr32(mem, tbl_base + 4ull * n, table[n]);
+}
+
+/* Phase of channel c for a target: its grid position, and the TDM phase of a
+ * target at signed Doppler bin ks, exp(2πi·ks·t_c/(N_tx·D)), because slot t_c
+ * is sent t_c/N_tx of a chirp period after slot 0. The block's rotation by
+ * θ_c removes it. */
+static double channel_phase(const eu_grid_t *g, unsigned c, const eu_ang_target_t *t, double ks,
+                            unsigned d) {
+  double a_cols = (double)(1u << g->a_log2);
+  double e_pts  = (double)(1u << g->e_log2);
+  double space  = 2.0 * M_PI * (t->az * g->col[c] / a_cols + t->el * g->row[c] / e_pts);
+  double tdm    = 2.0 * M_PI * ks * g->slot[c] / ((double)g->slots * d);
+  return space + tdm + t->phase;
+}
+
+static double signed_bin(double k, unsigned d) {
+  double w = fmod(k, (double)d);
+  if (w < 0) w += d;
+  return w >= d / 2.0 ? w - d : w;
+}
+
+static uint32_t erred_sample(const eu_grid_t *g, unsigned c, double re, double im) {
+  double er = re * g->err_re[c] - im * g->err_im[c];
+  double ei = re * g->err_im[c] + im * g->err_re[c];
+  return (uint16_t)clip16(er) | ((uint32_t)(uint16_t)clip16(ei) << 16);
+}
+
+void eu_gen_ang_cell(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, const eu_grid_t *g,
+                     unsigned r, unsigned k, const eu_ang_target_t *target, unsigned targets,
+                     double noise) {
+  unsigned d = 1u << desc->log2d;
+  for (unsigned c = 0; c < desc->chan && c < g->chan; c++) {
+    double re = noise * eu_rng_gauss(rng);
+    double im = noise * eu_rng_gauss(rng);
+    for (unsigned n = 0; n < targets; n++) {
+      const eu_ang_target_t *t = &target[n];
+      double                 w = fmod(t->k, (double)d);
+      if (w < 0) w += d;
+      if (t->r != r || lround(w) % d != k) continue;
+      double phase = channel_phase(g, c, t, signed_bin(t->k, d), d);
+      re += t->amp * cos(phase);
+      im += t->amp * sin(phase);
+    }
+    uint64_t a = desc->dc_base + (uint64_t)c * desc->dc_chan_stride +
+                 (uint64_t)r * desc->dc_range_stride + 4ull * k;
+    eu_mem_wr32(mem, a, erred_sample(g, c, re, im));
+  }
+}
+
+void eu_gen_ang_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, const eu_grid_t *g,
+                     unsigned r0, unsigned r1, const eu_ang_target_t *target, unsigned targets,
+                     double noise) {
+  unsigned d = 1u << desc->log2d;
+  for (unsigned c = 0; c < desc->chan && c < g->chan; c++) {
+    for (unsigned m = 0; m < d; m++) {
+      for (unsigned r = r0; r < r1; r++) {
+        double re = noise * eu_rng_gauss(rng);
+        double im = noise * eu_rng_gauss(rng);
+        for (unsigned n = 0; n < targets; n++) {
+          const eu_ang_target_t *t = &target[n];
+          if (t->r != r) continue;
+          double phase = 2.0 * M_PI * t->k * m / d + channel_phase(g, c, t, signed_bin(t->k, d), d);
+          re += t->amp * cos(phase);
+          im += t->amp * sin(phase);
+        }
+        uint64_t a = desc->cube_base + (uint64_t)c * desc->cube_chan_stride +
+                     (uint64_t)m * desc->cube_chirp_stride + 4ull * r;
+        eu_mem_wr32(mem, a, erred_sample(g, c, re, im));
+      }
+    }
+  }
+}

@@ -70,4 +70,61 @@ void eu_gen_power_map(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsig
 /* Scale M·2^(E-26) nearest to value, with M as large as E allows */
 void eu_scale(double value, uint32_t *m, uint32_t *e);
 
+/* ---------------------------------------------------------------------------
+ * Angle scenes
+ * --------------------------------------------------------------------------- */
+
+#define EU_GRID_CHANNELS 256
+
+/* Channel geometry of a ROWS x A grid. A channel's row and column may lie outside
+ * the grid, and several channels may share a cell. */
+typedef struct {
+  unsigned rows;
+  unsigned a_log2;
+  unsigned e_log2;
+  unsigned chan;
+  unsigned slots;                     /* TDM transmit slots N_tx */
+  unsigned row[EU_GRID_CHANNELS];
+  unsigned col[EU_GRID_CHANNELS];
+  unsigned en[EU_GRID_CHANNELS];
+  unsigned slot[EU_GRID_CHANNELS];    /* t_c */
+  uint32_t frac[EU_GRID_CHANNELS];    /* F_c as written to the table */
+  double   err_re[EU_GRID_CHANNELS];  /* calibration error of the channel */
+  double   err_im[EU_GRID_CHANNELS];
+  uint32_t gain[EU_GRID_CHANNELS];    /* g_c, I | Q << 16, undoes the error */
+} eu_grid_t;
+
+typedef struct {
+  unsigned r;      /* range bin */
+  double   k;      /* Doppler bin, 0 to D-1 or signed; whole for a bin-centred target */
+  double   az;     /* azimuth bin of A, fractional between bins */
+  double   el;     /* elevation bin of E */
+  double   amp;
+  double   phase;
+} eu_ang_target_t;
+
+/* Geometry and angle fields from the descriptor (rows, a_log2, e_log2, chan). Channel c
+ * sits at row (c / A) mod ROWS and column c mod A, enabled, in slot c·slots/C with
+ * F_c = round(4096·t_c/slots), and without calibration error (g_c = 32767). */
+void eu_grid_init(eu_grid_t *grid, const eu_desc_t *desc, unsigned slots);
+void eu_grid_place(eu_grid_t *grid, unsigned c, unsigned row, unsigned col, unsigned en);
+/* Random mapping of channels to distinct cells, when C ≤ ROWS·A */
+void eu_grid_shuffle(eu_grid_t *grid, eu_rng_t *rng);
+/* Random gain in [1, 1 + gain_spread) and phase within ±phase_spread radians per channel,
+ * and g_c its rounded inverse */
+void eu_grid_errors(eu_grid_t *grid, eu_rng_t *rng, double gain_spread, double phase_spread);
+/* The table of 2C words, as memory holds it at TBL_BASE */
+void eu_grid_words(const eu_grid_t *grid, uint32_t *table);
+void eu_grid_table(eu_mem_t *mem, const eu_grid_t *grid, uint64_t tbl_base);
+
+/* The C Doppler-cube elements of cell (r, k): noise plus every target of that cell,
+ * with its grid phase, the channel's calibration error and the TDM phase of bin k */
+void eu_gen_ang_cell(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, const eu_grid_t *grid,
+                     unsigned r, unsigned k, const eu_ang_target_t *target, unsigned targets,
+                     double noise);
+/* Range cube for range bins [r0, r1) with the same per-channel phases, for the Doppler pass */
+void eu_gen_ang_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, const eu_grid_t *grid,
+                     unsigned r0, unsigned r1, const eu_ang_target_t *target, unsigned targets,
+                     double noise);
+
 #endif

@@ -14,7 +14,7 @@
 const char *const eu_acc_name[EU_ACC_TAGS] = {
     "descriptor fetch", "window table",  "cube read",     "Doppler cube write",
     "power-map write",  "power-map read", "snapshot gather", "snapshot write",
-    "record write",     "completion write"};
+    "record write",     "completion write", "channel-table read"};
 
 #define U32_MAX_SAT 0xFFFFFFFFull
 #define POWER_MAX   0x7FFFFFFFu
@@ -38,7 +38,13 @@ static void decode_cfar(uint32_t word, uint32_t scale, eu_cfar_cfg_t *cfg) {
 }
 
 void eu_desc_decode(const uint32_t w[EU_DESC_WORDS], eu_desc_t *d) {
+  eu_desc_decode_size(w, EU_DESC_SIZE_SMALL, d);
+}
+
+void eu_desc_decode_size(const uint32_t *w, unsigned desc_size, eu_desc_t *d) {
   memset(d, 0, sizeof(*d));
+  d->desc_size   = desc_size == EU_DESC_SIZE_LARGE ? EU_DESC_SIZE_LARGE : EU_DESC_SIZE_SMALL;
+  d->ang_en      = field(w[0], 24, 1);
   d->pass        = field(w[0], 0, 2);
   d->irq_en      = field(w[0], 2, 1);
   d->snap_en     = field(w[0], 3, 1);
@@ -72,15 +78,26 @@ void eu_desc_decode(const uint32_t w[EU_DESC_WORDS], eu_desc_t *d) {
   d->dc_chan_stride    = w[17];
   d->pm_row_stride     = w[19];
   d->snap_stride       = w[22];
+
+  /* words 24 to 31 are the status words, ignored */
+  if (d->desc_size == EU_DESC_SIZE_LARGE) {
+    d->a_log2   = field(w[32], 0, 3);
+    d->rows     = field(w[32], 4, 5);
+    d->e_log2   = field(w[32], 12, 3);
+    d->az_scale = field(w[32], 16, 7);
+    d->el_scale = field(w[32], 24, 5);
+    d->tbl_base = ((uint64_t)field(w[34], 0, 8) << 32) | w[33];
+  }
 }
 
 static uint32_t encode_cfar(const eu_cfar_cfg_t *cfg) {
   return EU_CFAR(cfg->p, cfg->g, cfg->nlog2, cfg->mode, cfg->k);
 }
 
-void eu_desc_encode(const eu_desc_t *d, uint32_t w[EU_DESC_WORDS]) {
-  memset(w, 0, EU_DESC_WORDS * sizeof(uint32_t));
-  w[0] = EU_CTRL_PASS(d->pass) | (d->irq_en ? EU_CTRL_IRQ_EN : 0) |
+void eu_desc_encode(const eu_desc_t *d, uint32_t *w) {
+  int large = d->desc_size == EU_DESC_SIZE_LARGE;
+  memset(w, 0, (large ? EU_DESC_WORDS_LARGE : EU_DESC_WORDS) * sizeof(uint32_t));
+  w[0] = EU_CTRL_PASS(d->pass) | (d->irq_en ? EU_CTRL_IRQ_EN : 0) | (d->ang_en ? EU_CTRL_ANG_EN : 0) |
          (d->snap_en ? EU_CTRL_SNAP_EN : 0) | (d->peak_en ? EU_CTRL_PEAK_EN : 0) |
          (d->edge ? EU_CTRL_EDGE_ONESIDE : 0) | EU_CTRL_COMBINE(d->combine) |
          EU_CTRL_FFT_LOG2(d->log2d) | EU_CTRL_NCI_SHIFT(d->nci_shift);
@@ -108,6 +125,11 @@ void eu_desc_encode(const eu_desc_t *d, uint32_t w[EU_DESC_WORDS]) {
   w[21] = (uint32_t)d->snap_base;
   w[22] = d->snap_stride;
   w[23] = (uint32_t)d->win_base;
+  if (large) {
+    w[32] = EU_ANG(d->a_log2, d->rows, d->e_log2, d->az_scale, d->el_scale);
+    w[33] = (uint32_t)d->tbl_base;
+    w[34] = (uint32_t)((d->tbl_base >> 32) & 0xFF);
+  }
 }
 
 /* ---------------------------------------------------------------------------
@@ -153,6 +175,15 @@ unsigned eu_desc_validate(const eu_desc_t *d) {
     if (r < 2 * rwidth + 1) return 11;
     if (!rank_ok(d->rcfar.mode, d->rcfar.k, 2 * d->rcfar.p, d->rcfar.nlog2)) return 12;
     if (d->edge && !rank_ok(d->rcfar.mode, d->edge_k, d->rcfar.p, d->rcfar.nlog2)) return 13;
+  }
+  if (d->ang_en) {
+    if (d->desc_size != EU_DESC_SIZE_LARGE) return 14;
+    if (!rng) return 15;
+    if (d->a_log2 < 3 || d->a_log2 > 7 || d->rows < 1 || d->rows > 16 ||
+        (d->rows << d->a_log2) > 512 || d->e_log2 > 5 ||
+        (d->e_log2 != 0 && (1u << d->e_log2) < d->rows))
+      return 16;
+    if (d->tbl_base & 15u) return 17;
   }
   return 0;
 }
@@ -202,15 +233,8 @@ static unsigned bitrev(unsigned v, unsigned bits) {
 
 void eu_fft_line(const uint32_t *x, const uint16_t *win, unsigned log2d, unsigned stage_scale,
                  uint32_t *out, uint64_t *sat) {
-  static int     table_ready;
-  static int32_t tw_c[256], tw_s[256];
-  int32_t        re[512], im[512];
-  unsigned       d = 1u << log2d;
-
-  if (!table_ready) {
-    for (unsigned j = 0; j < 256; j++) eu_twiddle(j, &tw_c[j], &tw_s[j]);
-    table_ready = 1;
-  }
+  int32_t  re[512], im[512];
+  unsigned d = 1u << log2d;
 
   /* window, then bit-reversed placement */
   for (unsigned p = 0; p < d; p++) {
@@ -219,7 +243,21 @@ void eu_fft_line(const uint32_t *x, const uint16_t *win, unsigned log2d, unsigne
     im[p]      = eu_sat16(eu_rhe((int64_t)sample_q(x[m]) * win[m], 15), sat);
   }
 
-  /* radix-2 stages */
+  eu_fft_stages(re, im, log2d, stage_scale, sat);
+  for (unsigned k = 0; k < d; k++) out[k] = pack_sample(re[k], im[k]);
+}
+
+void eu_fft_stages(int32_t *re, int32_t *im, unsigned log2d, unsigned stage_scale,
+                   uint64_t *sat) {
+  static int     table_ready;
+  static int32_t tw_c[256], tw_s[256];
+  unsigned       d = 1u << log2d;
+
+  if (!table_ready) {
+    for (unsigned j = 0; j < 256; j++) eu_twiddle(j, &tw_c[j], &tw_s[j]);
+    table_ready = 1;
+  }
+
   for (unsigned s = 0; s < log2d; s++) {
     unsigned span  = 1u << s;
     unsigned shift = 14 + ((stage_scale >> s) & 1u);
@@ -239,8 +277,6 @@ void eu_fft_line(const uint32_t *x, const uint16_t *win, unsigned log2d, unsigne
       im[q]       = eu_sat16(eu_rhe(pi - ti, shift), sat);
     }
   }
-
-  for (unsigned k = 0; k < d; k++) out[k] = pack_sample(re[k], im[k]);
 }
 
 uint32_t eu_power(uint32_t s, unsigned nci_shift) {
@@ -390,6 +426,114 @@ void eu_range_cfar_line(const uint32_t *power, unsigned r, const eu_desc_t *desc
 }
 
 /* ===========================================================================
+ * Angle estimation
+ * =========================================================================== */
+
+void eu_ang_fft(const uint32_t *in, unsigned log2n, unsigned scale, uint32_t *out,
+                uint64_t *sat) {
+  int32_t  re[128], im[128];
+  unsigned n = 1u << log2n;
+  for (unsigned p = 0; p < n; p++) {
+    unsigned m = bitrev(p, log2n);
+    re[p]      = sample_i(in[m]);
+    im[p]      = sample_q(in[m]);
+  }
+  eu_fft_stages(re, im, log2n, scale, sat);
+  for (unsigned u = 0; u < n; u++) out[u] = pack_sample(re[u], im[u]);
+}
+
+uint16_t eu_ang_lq(uint64_t v) { return v == 0 ? EU_LQ_OF_ZERO : (uint16_t)eu_log2q(v); }
+
+/* Exact complex product, each part rounded by shift and clipped */
+static uint32_t cmul_round(uint32_t a, int32_t b_re, int32_t b_im, unsigned shift,
+                           uint64_t *sat) {
+  int64_t ar = sample_i(a), ai = sample_q(a);
+  int64_t re = ar * b_re - ai * b_im;
+  int64_t im = ar * b_im + ai * b_re;
+  return pack_sample(eu_sat16(eu_rhe(re, shift), sat), eu_sat16(eu_rhe(im, shift), sat));
+}
+
+static uint64_t cpower(uint32_t s) {
+  int64_t i = sample_i(s), q = sample_q(s);
+  return (uint64_t)(i * i + q * q);
+}
+
+uint32_t eu_ang_input(uint32_t sample, uint32_t gain, uint32_t pos, unsigned k, unsigned log2d,
+                      uint64_t *sat) {
+  unsigned dsize = 1u << log2d;
+  int64_t  ks    = k < dsize / 2 ? (int64_t)k : (int64_t)k - (int64_t)dsize;
+  int64_t  theta = eu_rhe(ks * (int64_t)field(pos, 16, 12), log2d + 3) & 511;
+  int32_t  t_re, t_im;
+
+  eu_twiddle((unsigned)(theta & 255), &t_re, &t_im);
+  if (theta >= 256) {
+    t_re = -t_re;
+    t_im = -t_im;
+  }
+  uint32_t y = cmul_round(sample, sample_i(gain), sample_q(gain), 15, sat);
+  return cmul_round(y, t_re, t_im, 14, sat);
+}
+
+void eu_ang_record(const eu_desc_t *d, const uint32_t *table, const uint32_t *samples,
+                   unsigned k, eu_ang_res_t *res, uint64_t *sat) {
+  unsigned a_cols = 1u << d->a_log2;
+  unsigned e_pts  = 1u << d->e_log2;
+  uint32_t grid[16][128], spec[16][128], z[32], zf[32];
+  uint64_t pow_az[128], pow_el[32];
+
+  if (d->rows > 16 || d->a_log2 > 7 || d->e_log2 > 5 || d->chan > 256) {
+    fprintf(stderr, "eu_ang_record: grid %u x 2^%u, E 2^%u, C %u outside the model's arrays\n",
+            d->rows, d->a_log2, d->e_log2, d->chan);
+    abort();
+  }
+  memset(grid, 0, sizeof(grid));
+  memset(res, 0, sizeof(*res));
+
+  /* calibration, TDM rotation, scatter */
+  for (unsigned c = 0; c < d->chan; c++) {
+    uint32_t pos = table[2 * c + 1];
+    unsigned col = field(pos, 0, 7), row = field(pos, 8, 4), en = field(pos, 15, 1);
+    uint32_t y   = eu_ang_input(samples[c], table[2 * c], pos, k, d->log2d, sat);
+    if (en && row < d->rows && col < a_cols) grid[row][col] = y;
+  }
+
+  /* azimuth FFTs and power */
+  for (unsigned e = 0; e < d->rows; e++) eu_ang_fft(grid[e], d->a_log2, d->az_scale, spec[e], sat);
+  unsigned u_best = 0;
+  for (unsigned u = 0; u < a_cols; u++) {
+    pow_az[u] = 0;
+    for (unsigned e = 0; e < d->rows; e++) pow_az[u] += cpower(spec[e][u]);
+    if (pow_az[u] > pow_az[u_best]) u_best = u;
+  }
+
+  /* elevation FFT and power */
+  for (unsigned e = 0; e < e_pts; e++) z[e] = e < d->rows ? spec[e][u_best] : 0;
+  eu_ang_fft(z, d->e_log2, d->el_scale, zf, sat);
+  unsigned v_best = 0;
+  for (unsigned v = 0; v < e_pts; v++) {
+    pow_el[v] = cpower(zf[v]);
+    if (pow_el[v] > pow_el[v_best]) v_best = v;
+  }
+
+  res->valid  = pow_az[u_best] != 0;
+  res->az_bin = u_best;
+  res->el_bin = v_best;
+  res->lq[0]  = eu_ang_lq(pow_az[(u_best + a_cols - 1) % a_cols]);
+  res->lq[1]  = eu_ang_lq(pow_az[u_best]);
+  res->lq[2]  = eu_ang_lq(pow_az[(u_best + 1) % a_cols]);
+  res->lq[3]  = eu_ang_lq(pow_el[(v_best + e_pts - 1) % e_pts]);
+  res->lq[4]  = eu_ang_lq(pow_el[v_best]);
+  res->lq[5]  = eu_ang_lq(pow_el[(v_best + 1) % e_pts]);
+}
+
+void eu_ang_words(const eu_ang_res_t *res, uint32_t w[4]) {
+  w[0] = (res->az_bin & 0x7Fu) | ((res->el_bin & 0x1Fu) << 16) | (res->valid ? EU_REC_ANG_VALID : 0);
+  w[1] = (uint32_t)res->lq[0] | ((uint32_t)res->lq[1] << 16);
+  w[2] = (uint32_t)res->lq[2] | ((uint32_t)res->lq[3] << 16);
+  w[3] = (uint32_t)res->lq[4] | ((uint32_t)res->lq[5] << 16);
+}
+
+/* ===========================================================================
  * Jobs
  * =========================================================================== */
 
@@ -411,10 +555,12 @@ static void job_wr32(job_ctx_t *ctx, uint64_t addr, uint32_t value, eu_acc_t tag
 
 static uint32_t sat32(uint64_t v) { return v > U32_MAX_SAT ? (uint32_t)U32_MAX_SAT : (uint32_t)v; }
 
-void eu_model_fetch(const eu_mem_t *mem, uint64_t desc_addr, eu_desc_t *desc) {
-  uint32_t word[EU_DESC_WORDS];
-  for (unsigned i = 0; i < EU_DESC_WORDS; i++) word[i] = eu_mem_rd32(mem, desc_addr + 4 * i);
-  eu_desc_decode(word, desc);
+void eu_model_fetch(const eu_mem_t *mem, uint64_t desc_addr, unsigned desc_size,
+                    eu_desc_t *desc) {
+  uint32_t word[EU_DESC_WORDS_LARGE];
+  unsigned words = desc_size == EU_DESC_SIZE_LARGE ? EU_DESC_WORDS_LARGE : EU_DESC_WORDS;
+  for (unsigned i = 0; i < words; i++) word[i] = eu_mem_rd32(mem, desc_addr + 4 * i);
+  eu_desc_decode_size(word, desc_size, desc);
 }
 
 /* ---------------------------------------------------------------------------
@@ -502,8 +648,15 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
   uint32_t *row[512];
   uint32_t  power[1024];
   eu_cut_t  cut[1024];
-  uint64_t  dropped = 0;
+  uint64_t  dropped = 0, ang_sat = 0;
   uint32_t  index   = 0;
+  uint32_t  table[512], gathered[256];
+  int       gather  = d->snap_en || d->ang_en;
+
+  if (d->ang_en) {
+    for (unsigned n = 0; n < 2 * d->chan; n++)
+      table[n] = job_rd32(ctx, d->tbl_base + 4ull * n, EU_ACC_TBL, n);
+  }
 
   for (unsigned k = 0; k < dsize; k++) {
     row[k] = malloc(r * sizeof(uint32_t));
@@ -528,13 +681,14 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
         dropped++;
         continue;
       }
-      if (d->snap_en) {
+      if (gather) {
         for (unsigned c = 0; c < d->chan; c++) {
           uint64_t src = d->dc_base + (uint64_t)c * d->dc_chan_stride +
                          (uint64_t)rbin * d->dc_range_stride + 4ull * k;
-          uint32_t v   = job_rd32(ctx, src, EU_ACC_GATHER, index);
-          job_wr32(ctx, d->snap_base + (uint64_t)index * d->snap_stride + 4ull * c, v, EU_ACC_SNAP,
-                   index);
+          gathered[c]  = job_rd32(ctx, src, EU_ACC_GATHER, index);
+          if (d->snap_en)
+            job_wr32(ctx, d->snap_base + (uint64_t)index * d->snap_stride + 4ull * c, gathered[c],
+                     EU_ACC_SNAP, index);
         }
       }
       uint32_t w0 = (rbin & 0x3FFu) | ((k & 0x1FFu) << 16) | (dflag ? EU_REC_DFLAG : 0) |
@@ -542,17 +696,26 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
                     (d->snap_en ? EU_REC_SNAP : 0);
       uint32_t w3 = (uint32_t)((cut[i].z >> 32) & 0x3Fu) |
                     ((uint32_t)(uint16_t)(int16_t)cut[i].margin << 16);
-      uint64_t a  = d->rec_base + 16ull * index;
-      if (ctx->fn) ctx->fn(ctx->arg, a & EU_MEM_ADDR_MASK, 16, 1, EU_ACC_REC, index);
+      unsigned bytes = d->ang_en ? EU_REC_BYTES_ANG : EU_REC_BYTES;
+      uint64_t a     = d->rec_base + (uint64_t)bytes * index;
+      if (ctx->fn) ctx->fn(ctx->arg, a & EU_MEM_ADDR_MASK, bytes, 1, EU_ACC_REC, index);
       eu_mem_wr32(ctx->mem, a, w0);
       eu_mem_wr32(ctx->mem, a + 4, power[i]);
       eu_mem_wr32(ctx->mem, a + 8, (uint32_t)cut[i].z);
       eu_mem_wr32(ctx->mem, a + 12, w3);
+      if (d->ang_en) {
+        eu_ang_res_t ang;
+        uint32_t     w[4];
+        eu_ang_record(d, table, gathered, k, &ang, &ang_sat);
+        eu_ang_words(&ang, w);
+        for (unsigned n = 0; n < 4; n++) eu_mem_wr32(ctx->mem, a + 16 + 4 * n, w[n]);
+      }
       index++;
     }
   }
   res->records = index;
   res->dropped = sat32(dropped);
+  res->ang_sat = sat32(ang_sat);
   for (unsigned k = 0; k < dsize; k++) free(row[k]);
 }
 
@@ -562,14 +725,21 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
 
 void eu_model_job(eu_mem_t *mem, uint64_t desc_addr, unsigned pass_mask, eu_job_res_t *res,
                   eu_access_fn fn, void *arg) {
-  job_ctx_t ctx = {mem, fn, arg};
+  eu_model_job_size(mem, desc_addr, EU_DESC_SIZE_SMALL, pass_mask, res, fn, arg);
+}
+
+void eu_model_job_size(eu_mem_t *mem, uint64_t desc_addr, unsigned desc_size, unsigned pass_mask,
+                       eu_job_res_t *res, eu_access_fn fn, void *arg) {
+  job_ctx_t ctx   = {mem, fn, arg};
+  unsigned  beats = desc_size == EU_DESC_SIZE_LARGE ? 9 : 6;
   eu_desc_t desc;
 
   memset(res, 0, sizeof(*res));
   if (fn) {
-    for (unsigned b = 0; b < 6; b++) fn(arg, (desc_addr + 16 * b) & EU_MEM_ADDR_MASK, 16, 0, EU_ACC_FETCH, 0);
+    for (unsigned b = 0; b < beats; b++)
+      fn(arg, (desc_addr + 16 * b) & EU_MEM_ADDR_MASK, 16, 0, EU_ACC_FETCH, 0);
   }
-  eu_model_fetch(mem, desc_addr, &desc);
+  eu_model_fetch(mem, desc_addr, desc_size, &desc);
   res->rule = eu_desc_validate(&desc);
   if (res->rule != 0) return;
 
@@ -594,15 +764,15 @@ void eu_model_cpl(eu_mem_t *mem, uint64_t desc_addr, unsigned code, const eu_job
   eu_mem_wr32(mem, a + 0x10, res->nci_sat);
   eu_mem_wr32(mem, a + 0x14, (uint32_t)err_addr);
   eu_mem_wr32(mem, a + 0x18, err_info);
-  eu_mem_wr32(mem, a + 0x1C, 0);
+  eu_mem_wr32(mem, a + 0x1C, res->ang_sat);
 }
 
-void eu_model_ring(eu_mem_t *mem, uint64_t ring_base, unsigned ring_size, unsigned first,
-                   unsigned count) {
+void eu_model_ring(eu_mem_t *mem, uint64_t ring_base, unsigned ring_size, unsigned desc_size,
+                   unsigned first, unsigned count) {
   for (unsigned n = 0; n < count; n++) {
-    uint64_t     desc = ring_base + EU_DESC_BYTES * ((first + n) % ring_size);
+    uint64_t     desc = ring_base + (uint64_t)desc_size * ((first + n) % ring_size);
     eu_job_res_t res;
-    eu_model_job(mem, desc, EU_PASS_BOTH, &res, NULL, NULL);
+    eu_model_job_size(mem, desc, desc_size, EU_PASS_BOTH, &res, NULL, NULL);
     eu_model_cpl(mem, desc, res.rule ? EU_CODE_CONFIG : EU_CODE_OK, &res, 0, 0);
   }
 }

@@ -5,6 +5,15 @@
 #ifndef EU_MODEL_H
 #define EU_MODEL_H
 
+/* Descriptor size: a 128-byte ring keeps the 1.0 calls. A 256-byte ring uses
+ *   eu_model_fetch(mem, desc_addr, desc_size, desc)
+ *   eu_model_job_size(mem, desc_addr, desc_size, pass_mask, res, fn, arg)
+ *   eu_model_ring(mem, ring_base, ring_size, desc_size, first, count)
+ * with desc_size 128 or 256. eu_model_job is eu_model_job_size at 128.
+ * eu_desc_encode writes EU_DESC_WORDS_LARGE words when desc->desc_size is 256
+ * and EU_DESC_WORDS otherwise; eu_desc_decode reads 24 words as a 128-byte
+ * descriptor, eu_desc_decode_size reads 36 at 256. */
+
 #include <stdint.h>
 
 #include "eu_mem.h"
@@ -13,7 +22,8 @@
  * Descriptor
  * --------------------------------------------------------------------------- */
 
-#define EU_DESC_WORDS 24
+#define EU_DESC_WORDS       24
+#define EU_DESC_WORDS_LARGE 36 /* eu_desc_decode/encode handle 24 words, or 36 with desc_size 256 */
 
 typedef struct {
   unsigned p;
@@ -58,10 +68,19 @@ typedef struct {
   uint64_t      snap_base;
   uint32_t      snap_stride;
   uint64_t      win_base;
+  unsigned      desc_size; /* 128 or 256, the ring's DESC_SIZE, set by the caller (0 reads as 128) */
+  unsigned      ang_en;
+  unsigned      a_log2;
+  unsigned      rows;
+  unsigned      e_log2;
+  unsigned      az_scale;
+  unsigned      el_scale;
+  uint64_t      tbl_base;
 } eu_desc_t;
 
 void     eu_desc_decode(const uint32_t word[EU_DESC_WORDS], eu_desc_t *desc);
-void     eu_desc_encode(const eu_desc_t *desc, uint32_t word[EU_DESC_WORDS]);
+void     eu_desc_decode_size(const uint32_t *word, unsigned desc_size, eu_desc_t *desc);
+void     eu_desc_encode(const eu_desc_t *desc, uint32_t *word);
 unsigned eu_desc_validate(const eu_desc_t *desc);
 
 /* ---------------------------------------------------------------------------
@@ -74,6 +93,35 @@ void    eu_twiddle(unsigned j, int32_t *cos_q, int32_t *sin_q);
 void    eu_fft_line(const uint32_t *x, const uint16_t *win, unsigned log2d, unsigned stage_scale,
                     uint32_t *out, uint64_t *sat);
 uint32_t eu_power(uint32_t sample, unsigned nci_shift);
+
+/* Stages of section 9.2 on A, already in bit-reversed order, in place */
+void    eu_fft_stages(int32_t *re, int32_t *im, unsigned log2n, unsigned stage_scale,
+                      uint64_t *sat);
+
+/* ---------------------------------------------------------------------------
+ * Angle estimation
+ * --------------------------------------------------------------------------- */
+
+typedef struct {
+  unsigned valid, az_bin, el_bin;
+  uint16_t lq[6];
+} eu_ang_res_t;
+
+/* One record's angle result from its C gathered elements, the 2C table words, and its Doppler
+   bin k; *sat is incremented by every clip (steps 1, 2, 4, 6). */
+void eu_ang_record(const eu_desc_t *desc, const uint32_t *table, const uint32_t *samples,
+                   unsigned k, eu_ang_res_t *res, uint64_t *sat);
+
+/* Steps 1 and 2 for one channel: y'_c from s_c, its two table words and the record's bin k */
+uint32_t eu_ang_input(uint32_t sample, uint32_t gain, uint32_t pos, unsigned k, unsigned log2d,
+                      uint64_t *sat);
+/* Natural-order transform of n = 2^log2n packed samples (steps 4 and 6) */
+void     eu_ang_fft(const uint32_t *in, unsigned log2n, unsigned scale, uint32_t *out,
+                    uint64_t *sat);
+/* Lq of section 10.6, 0xFFFF for 0 */
+uint16_t eu_ang_lq(uint64_t value);
+/* Record words 4 to 7 */
+void     eu_ang_words(const eu_ang_res_t *res, uint32_t word[4]);
 
 /* ---------------------------------------------------------------------------
  * CFAR
@@ -112,12 +160,15 @@ typedef enum {
   EU_ACC_SNAP,
   EU_ACC_REC,
   EU_ACC_CPL,
+  EU_ACC_TBL,
   EU_ACC_TAGS
 } eu_acc_t;
 
 extern const char *const eu_acc_name[EU_ACC_TAGS];
 
-/* Called for every element the job reads or writes, in model order */
+/* Called for every element the job reads or writes, in model order. index is the record for
+ * gathers, snapshots and records, the Doppler row for power-map reads, the table element (0 to
+ * 2C-1) for EU_ACC_TBL and 0 otherwise. A record is one call of 16 bytes, or 32 with ANG_EN. */
 typedef void (*eu_access_fn)(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
                              uint32_t index);
 
@@ -129,15 +180,19 @@ typedef struct {
   uint32_t dropped;
   uint32_t fft_sat;
   uint32_t nci_sat;
+  uint32_t ang_sat;
   int      overflow;
 } eu_job_res_t;
 
-void eu_model_fetch(const eu_mem_t *mem, uint64_t desc_addr, eu_desc_t *desc);
+void eu_model_fetch(const eu_mem_t *mem, uint64_t desc_addr, unsigned desc_size,
+                    eu_desc_t *desc);
 void eu_model_job(eu_mem_t *mem, uint64_t desc_addr, unsigned pass_mask, eu_job_res_t *res,
                   eu_access_fn fn, void *arg);
+void eu_model_job_size(eu_mem_t *mem, uint64_t desc_addr, unsigned desc_size, unsigned pass_mask,
+                       eu_job_res_t *res, eu_access_fn fn, void *arg);
 void eu_model_cpl(eu_mem_t *mem, uint64_t desc_addr, unsigned code, const eu_job_res_t *res,
                   uint64_t err_addr, uint32_t err_info);
-void eu_model_ring(eu_mem_t *mem, uint64_t ring_base, unsigned ring_size, unsigned first,
-                   unsigned count);
+void eu_model_ring(eu_mem_t *mem, uint64_t ring_base, unsigned ring_size, unsigned desc_size,
+                   unsigned first, unsigned count);
 
 #endif

@@ -322,6 +322,646 @@ static void test_cfar(void) {
   checks++;
 }
 
+static void count_fetch(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
+                        uint32_t index) {
+  unsigned *beats = arg;
+  (void)addr;
+  (void)index;
+  if (tag == EU_ACC_FETCH && len == 16 && !write)
+    beats[0]++;
+  else
+    beats[1]++;
+}
+
+/* ===========================================================================
+ * Angle estimation
+ * =========================================================================== */
+
+static uint32_t pack16(long i, long q) {
+  return (uint32_t)(uint16_t)i | ((uint32_t)(uint16_t)q << 16);
+}
+
+static eu_desc_t ang_desc(unsigned log2d, unsigned chan, unsigned rows, unsigned a_log2,
+                          unsigned e_log2) {
+  eu_desc_t d;
+  memset(&d, 0, sizeof(d));
+  d.desc_size = EU_DESC_SIZE_LARGE;
+  d.pass      = EU_PASS_RANGE;
+  d.ang_en    = 1;
+  d.log2d     = log2d;
+  d.chan      = chan;
+  d.rows      = rows;
+  d.a_log2    = a_log2;
+  d.e_log2    = e_log2;
+  d.az_scale  = 0x7F;
+  d.el_scale  = 0x1F;
+  d.dc_base   = 0x100000;
+  d.dc_chan_stride  = 0x10000;
+  d.dc_range_stride = 4u << log2d;
+  return d;
+}
+
+static int same_result(const eu_ang_res_t *a, const eu_ang_res_t *b) {
+  return a->valid == b->valid && a->az_bin == b->az_bin && a->el_bin == b->el_bin &&
+         memcmp(a->lq, b->lq, sizeof(a->lq)) == 0;
+}
+
+/* One cell of a scene through the generator and eu_ang_record */
+static void scene_result(const eu_desc_t *d, const eu_grid_t *g, const eu_ang_target_t *t,
+                         unsigned k, double noise, uint64_t seed, eu_ang_res_t *res,
+                         uint64_t *sat) {
+  eu_mem_t *mem = eu_mem_new(EU_FILL_ZERO);
+  eu_rng_t  rng;
+  uint32_t  table[512], x[256];
+
+  eu_rng_seed(&rng, seed);
+  eu_gen_ang_cell(mem, &rng, d, g, t->r, k, t, 1, noise);
+  for (unsigned c = 0; c < d->chan; c++)
+    x[c] = eu_mem_rd32(mem, d->dc_base + (uint64_t)c * d->dc_chan_stride +
+                                (uint64_t)t->r * d->dc_range_stride + 4ull * k);
+  eu_grid_words(g, table);
+  eu_ang_record(d, table, x, k, res, sat);
+  eu_mem_free(mem);
+}
+
+static void test_ang_desc(void) {
+  eu_desc_t d = ang_desc(6, 32, 4, 3, 2), back;
+  uint32_t  w[EU_DESC_WORDS_LARGE];
+
+  d.rcfar.p = 4;
+  d.rcfar.mode = EU_MODE_CA;
+  d.range_count = 64;
+  d.rep_count   = 64;
+  d.rec_limit   = 10;
+  d.tbl_base    = 0xAB12345670ull;
+  d.az_scale    = 0x55;
+  d.el_scale    = 0x0A;
+  eu_desc_encode(&d, w);
+  eu_desc_decode_size(w, EU_DESC_SIZE_LARGE, &back);
+  CHECK(memcmp(&d, &back, sizeof(d)) == 0, "256-byte descriptor encode and decode differ");
+  CHECK(w[32] == EU_ANG(3, 4, 2, 0x55, 0x0A) && w[33] == 0x12345670u && w[34] == 0xAB,
+        "angle words of the 256-byte layout");
+  CHECK(eu_desc_validate(&d) == 0, "angle descriptor rejected by rule %u", eu_desc_validate(&d));
+
+  /* a 128-byte ring sees ANG_EN but none of the words from 0x80 */
+  eu_desc_decode_size(w, EU_DESC_SIZE_SMALL, &back);
+  CHECK(back.ang_en == 1 && back.rows == 0 && back.tbl_base == 0 && eu_desc_validate(&back) == 14,
+        "ANG_EN in a 128-byte ring gives rule %u", eu_desc_validate(&back));
+
+  static const struct {
+    unsigned field, value, rule;
+  } bad[] = {{0, 1, 15}, {1, 2, 16}, {1, 8, 16}, {2, 0, 16}, {2, 17, 16}, {3, 6, 16},
+             {4, 3, 16}, {5, 8, 17}, {6, 0, 0},  {7, 0, 0},  {8, 0, 0},  {9, 0, 0}};
+  for (unsigned i = 0; i < sizeof(bad) / sizeof(bad[0]); i++) {
+    eu_desc_t t = d;
+    switch (bad[i].field) {
+      case 0: t.pass = EU_PASS_DOPPLER; t.dcfar = t.rcfar; break;
+      case 1: t.a_log2 = bad[i].value; break;
+      case 2: t.rows = bad[i].value; break;
+      case 3: t.e_log2 = bad[i].value; break;
+      case 4: t.rows = 16; t.a_log2 = 6; t.e_log2 = 4; break; /* 1024 cells */
+      case 5: t.tbl_base += bad[i].value; break;
+      case 6: t.rows = 16; t.a_log2 = 5; t.e_log2 = 4; break; /* 512 cells, E = 16 */
+      case 7: t.rows = 5; t.e_log2 = 0; break;                 /* E = 1 with 5 rows */
+      case 8: t.rows = 1; t.a_log2 = 7; t.e_log2 = 5; break;
+      default: t.ang_en = 0; t.desc_size = EU_DESC_SIZE_SMALL; t.rows = 0; break;
+    }
+    CHECK(eu_desc_validate(&t) == bad[i].rule, "angle validation case %u gives rule %u, expected %u",
+          i, eu_desc_validate(&t), bad[i].rule);
+  }
+  eu_desc_t t = d;
+  t.rows = 5;
+  t.e_log2 = 2;
+  CHECK(eu_desc_validate(&t) == 16, "E = 4 below 5 rows accepted");
+  t = d;
+  t.pass = 0;
+  CHECK(eu_desc_validate(&t) == 1, "rule 1 must come before rule 15");
+
+  /* the fetch is six beats, or nine with 256-byte descriptors */
+  eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+  for (unsigned size = EU_DESC_SIZE_SMALL; size <= EU_DESC_SIZE_LARGE; size *= 2) {
+    eu_desc_t     f = d;
+    eu_job_res_t  res;
+    unsigned      beats[2] = {0, 0};
+    f.desc_size          = size;
+    f.pass               = 0;
+    eu_desc_encode(&f, w);
+    for (unsigned i = 0; i < (size == EU_DESC_SIZE_LARGE ? 36u : 24u); i++) eu_mem_wr32(mem, 0x4000 + 4 * i, w[i]);
+    eu_model_job_size(mem, 0x4000, size, EU_PASS_BOTH, &res, count_fetch, beats);
+    CHECK(beats[0] == (size == EU_DESC_SIZE_LARGE ? 9u : 6u) && beats[1] == 0 && res.rule == 1,
+          "%u-byte fetch: %u beats, other accesses %u, rule %u", size, beats[0], beats[1], res.rule);
+  }
+  eu_mem_free(mem);
+}
+
+
+/* A strong target at a bin-centred azimuth and elevation lands in those bins, for every
+ * grid of the angle tests, with calibration errors, a shuffled mapping and TDM slots */
+static void test_ang_targets(void) {
+  static const struct {
+    unsigned rows, a_log2, e_log2, chan, log2d, slots;
+  } grid[] = {{1, 3, 0, 8, 5, 1},   {1, 4, 0, 12, 6, 3},  {4, 6, 4, 192, 7, 3},
+              {16, 5, 4, 256, 6, 4}, {4, 7, 5, 256, 9, 2}, {4, 6, 0, 192, 6, 3},
+              {2, 3, 5, 16, 5, 2}};
+  eu_rng_t rng;
+  eu_rng_seed(&rng, 77);
+
+  for (unsigned i = 0; i < sizeof(grid) / sizeof(grid[0]); i++) {
+    eu_desc_t d = ang_desc(grid[i].log2d, grid[i].chan, grid[i].rows, grid[i].a_log2,
+                           grid[i].e_log2);
+    unsigned  a_cols = 1u << d.a_log2, e_pts = 1u << d.e_log2, dsize = 1u << d.log2d;
+    eu_grid_t g;
+    eu_grid_init(&g, &d, grid[i].slots);
+    eu_grid_shuffle(&g, &rng);
+    eu_grid_errors(&g, &rng, 0.5, M_PI);
+
+    for (unsigned trial = 0; trial < 6; trial++) {
+      eu_ang_target_t t;
+      unsigned        k;
+      memset(&t, 0, sizeof(t));
+      t.r     = 3 + trial;
+      t.az    = eu_rng_below(&rng, a_cols);
+      t.el    = e_pts > 1 ? eu_rng_below(&rng, e_pts) : 0;
+      t.amp   = 6000;
+      t.phase = 2 * M_PI * eu_rng_uniform(&rng);
+
+      /* moving targets near both ends of the signed Doppler range */
+      k   = trial == 0 ? dsize / 2 : trial == 1 ? dsize / 2 - 1 : eu_rng_below(&rng, dsize);
+      t.k = k;
+
+      eu_ang_res_t res;
+      uint64_t     sat = 0;
+      scene_result(&d, &g, &t, k, 20.0, 1000 + 10 * i + trial, &res, &sat);
+      CHECK(res.valid && res.az_bin == (unsigned)t.az && res.el_bin == (unsigned)t.el && sat == 0,
+            "grid %ux%u C=%u k=%u: target at (%u, %u) found at (%u, %u), valid %u, %llu clips",
+            d.rows, a_cols, d.chan, k, (unsigned)t.az, (unsigned)t.el, res.az_bin, res.el_bin,
+            res.valid, (unsigned long long)sat);
+      CHECK(res.lq[1] >= res.lq[0] && res.lq[1] >= res.lq[2] && res.lq[4] >= res.lq[3] &&
+                res.lq[4] >= res.lq[5],
+            "grid %ux%u: peak Lq below a neighbour", d.rows, a_cols);
+    }
+  }
+}
+
+/* Steps 1 and 2: F = 0 leaves the calibrated sample alone, g = -1 negates exactly,
+ * the table's g_c undoes the generator's error, and F_c undoes the TDM phase */
+static void test_ang_input(void) {
+  eu_rng_t rng;
+  eu_rng_seed(&rng, 5);
+
+  for (unsigned n = 0; n < 20000; n++) {
+    uint32_t s    = (uint32_t)eu_rng_next(&rng);
+    uint32_t gain = (uint32_t)eu_rng_next(&rng);
+    unsigned log2d = 5 + eu_rng_below(&rng, 5);
+    unsigned k    = eu_rng_below(&rng, 1u << log2d);
+    uint64_t sat  = 0, own = 0;
+
+    /* step 1 computed here on its own */
+    int64_t si = (int16_t)(s & 0xFFFF), sq = (int16_t)(s >> 16);
+    int64_t gi = (int16_t)(gain & 0xFFFF), gq = (int16_t)(gain >> 16);
+    int32_t yi = eu_sat16(eu_rhe(si * gi - sq * gq, 15), &own);
+    int32_t yq = eu_sat16(eu_rhe(si * gq + sq * gi, 15), &own);
+    uint32_t y = eu_ang_input(s, gain, EU_TBL_POS(eu_rng_below(&rng, 128), 0, 1, 0), k, log2d, &sat);
+    if (y != pack16(yi, yq) || sat != own) {
+      CHECK(0, "F = 0 changes sample %08x gain %08x: %08x against %08x", s, gain, y, pack16(yi, yq));
+      break;
+    }
+    if (si != -32768 && sq != -32768) {
+      y = eu_ang_input(s, pack16(-32768, 0), 0, k, log2d, &sat);
+      if (y != pack16(-si, -sq)) {
+        CHECK(0, "g = -1 does not negate %08x", s);
+        break;
+      }
+    }
+  }
+
+  /* a clip in step 1 and in step 2 counts once per part */
+  uint64_t sat = 0;
+  eu_ang_input(pack16(-32768, 0), pack16(-32768, 0), 0, 0, 5, &sat);
+  CHECK(sat == 1, "step 1 clip counted %llu times", (unsigned long long)sat);
+  sat = 0;
+  /* k_s = 4 at D = 32 with F = 1024 gives θ = rhe(4096, 8) = 16 */
+  uint32_t r = eu_ang_input(pack16(32767, 0), pack16(-32768, 0), EU_TBL_POS(0, 0, 1, 1024), 4, 5,
+                            &sat);
+  int32_t c16, s16;
+  eu_twiddle(16, &c16, &s16);
+  CHECK(r == pack16(eu_rhe(-32767ll * c16, 14), eu_rhe(-32767ll * s16, 14)) && sat == 0,
+        "rotation by T[16] gives %08x", r);
+  sat = 0;
+  /* θ = 64 rotates (-32768, -32768) by 45 degrees past full scale: one clip */
+  r = eu_ang_input(pack16(32767, 32767), pack16(-32768, 0), EU_TBL_POS(0, 0, 1, 4096 - 1024), 4, 5,
+                   &sat);
+  CHECK(sat == 1, "45 degree rotation of a full-scale corner: %llu clips, result %08x",
+        (unsigned long long)sat, r);
+  sat = 0;
+  /* θ ≥ 256 takes the negated table entry */
+  r = eu_ang_input(pack16(1000, 0), pack16(-32768, 0), EU_TBL_POS(0, 0, 1, 4095), 16, 5, &sat);
+  CHECK(r == pack16(1000, 0), "half-turn rotation of -1000 gives %08x", r);
+
+  /* calibration and TDM against the generator's scene, channel by channel */
+  eu_desc_t d = ang_desc(6, 48, 4, 4, 2);
+  eu_grid_t g;
+  eu_grid_init(&g, &d, 3);
+  eu_grid_errors(&g, &rng, 0.6, M_PI);
+  eu_ang_target_t t;
+  memset(&t, 0, sizeof(t));
+  t.r   = 9;
+  t.az  = 5.0;
+  t.el  = 1.0;
+  t.amp = 9000;
+  for (unsigned k = 0; k < 64; k += 7) {
+    eu_mem_t *mem = eu_mem_new(EU_FILL_ZERO);
+    uint32_t  table[96];
+    double    worst = 0, raw_worst = 0;
+    t.k = k;
+    eu_gen_ang_cell(mem, &rng, &d, &g, t.r, k, &t, 1, 0.0);
+    eu_grid_words(&g, table);
+    for (unsigned c = 0; c < d.chan; c++) {
+      uint32_t s     = eu_mem_rd32(mem, d.dc_base + c * d.dc_chan_stride + t.r * d.dc_range_stride + 4 * k);
+      uint64_t sat2  = 0;
+      uint32_t y     = eu_ang_input(s, table[2 * c], table[2 * c + 1], k, d.log2d, &sat2);
+      double   phase = 2 * M_PI * (t.az * g.col[c] / 16.0 + t.el * g.row[c] / 4.0);
+      double   ei = (int16_t)(y & 0xFFFF) - t.amp * cos(phase);
+      double   eq = (int16_t)(y >> 16) - t.amp * sin(phase);
+      double   ri = (int16_t)(s & 0xFFFF) - t.amp * cos(phase);
+      double   rq = (int16_t)(s >> 16) - t.amp * sin(phase);
+      if (sqrt(ei * ei + eq * eq) > worst) worst = sqrt(ei * ei + eq * eq);
+      if (sqrt(ri * ri + rq * rq) > raw_worst) raw_worst = sqrt(ri * ri + rq * rq);
+    }
+    /* θ steps of 1/512 turn leave up to amp·π/512 of phase error */
+    CHECK(worst < t.amp * M_PI / 512 + 4.0 && raw_worst > 1000.0,
+          "k=%u: calibrated and rotated samples %.2f from the ideal, raw ones %.1f", k, worst,
+          raw_worst);
+    eu_mem_free(mem);
+  }
+
+  /* without F_c a fast target seen through three slots loses its peak */
+  eu_desc_t d2 = ang_desc(6, 24, 1, 5, 0);
+  eu_grid_t g2, flat;
+  eu_grid_init(&g2, &d2, 3);
+  flat = g2;
+  for (unsigned c = 0; c < flat.chan; c++) flat.frac[c] = 0;
+  memset(&t, 0, sizeof(t));
+  t.r  = 2;
+  t.k  = 31;
+  t.az = 3;
+  t.amp = 8000;
+  eu_ang_res_t with, without, still;
+  uint64_t     sat3 = 0;
+  scene_result(&d2, &g2, &t, 31, 0.0, 3, &with, &sat3);
+  scene_result(&d2, &flat, &t, 31, 0.0, 3, &without, &sat3);
+  t.k = 0;
+  scene_result(&d2, &g2, &t, 0, 0.0, 3, &still, &sat3);
+  CHECK(with.az_bin == 3 && abs((int)with.lq[1] - (int)still.lq[1]) < 32 &&
+            with.lq[1] > without.lq[1] + 100,
+        "TDM compensation: bin %u Lq %u, stationary Lq %u, uncompensated Lq %u", with.az_bin,
+        with.lq[1], still.lq[1], without.lq[1]);
+}
+
+/* Scatter: disabled channels, cells outside the grid and earlier duplicates change nothing */
+static void test_ang_scatter(void) {
+  eu_rng_t rng;
+  eu_rng_seed(&rng, 9);
+  for (unsigned trial = 0; trial < 50; trial++) {
+    eu_desc_t d = ang_desc(5, 8, 2, 3, 1);
+    uint32_t  ref_tab[32], ref_x[16], tab[64], x[32];
+    unsigned  n = 0;
+
+    /* reference: eight channels in row 0 and 1, cell (1, 3) left empty */
+    for (unsigned c = 0; c < 8; c++) {
+      ref_tab[2 * c]     = pack16(-32768, 0);
+      ref_tab[2 * c + 1] = EU_TBL_POS(c == 3 ? 2 * c : c, c == 3 ? 1 : c & 1, 1, 0);
+      ref_x[c]           = pack16((long)eu_rng_below(&rng, 20000) - 10000,
+                                  (long)eu_rng_below(&rng, 20000) - 10000);
+    }
+    d.chan = 8;
+    eu_ang_res_t ref, got, poked;
+    uint64_t     sat = 0;
+    eu_ang_record(&d, ref_tab, ref_x, 3, &ref, &sat);
+
+    /* the same channels among distractors */
+    for (unsigned c = 0; c < 8; c++) {
+      uint32_t pos = ref_tab[2 * c + 1];
+      tab[2 * n] = pack16(-32768, 0);
+      tab[2 * n + 1] = pos;                                   /* overwritten below */
+      x[n++]         = (uint32_t)eu_rng_next(&rng);
+      tab[2 * n]     = pack16(-32768, 0);
+      tab[2 * n + 1] = EU_TBL_POS(3, 1, 0, eu_rng_below(&rng, 4096)); /* disabled, empty cell */
+      x[n++]         = (uint32_t)eu_rng_next(&rng);
+      tab[2 * n]     = ref_tab[2 * c];
+      tab[2 * n + 1] = pos;
+      x[n++]         = ref_x[c];
+      if (c == 2) {
+        tab[2 * n]     = pack16(-32768, 0);
+        tab[2 * n + 1] = EU_TBL_POS(8 + eu_rng_below(&rng, 120), 0, 1, 0); /* column outside */
+        x[n++]         = (uint32_t)eu_rng_next(&rng);
+        tab[2 * n]     = pack16(-32768, 0);
+        tab[2 * n + 1] = EU_TBL_POS(1, 2 + eu_rng_below(&rng, 14), 1, 0);  /* row outside */
+        x[n++]         = (uint32_t)eu_rng_next(&rng);
+      }
+    }
+    d.chan = n;
+    eu_ang_record(&d, tab, x, 3, &got, &sat);
+    CHECK(same_result(&ref, &got), "scatter trial %u: distractors change the result", trial);
+
+    /* the check can fail: enabling the disabled channel changes the result */
+    tab[3] |= 1u << 15;
+    x[1] = pack16(9000, -7000);
+    eu_ang_record(&d, tab, x, 3, &poked, &sat);
+    CHECK(!same_result(&ref, &poked), "scatter trial %u: an enabled channel changes nothing",
+          trial);
+  }
+}
+
+/* Ties go to the lowest index, Lq(0) is 0xFFFF, E = 1 takes row 0 alone, and AZ_SCALE
+ * bits from A_LOG2 up are ignored */
+static void test_ang_corner(void) {
+  eu_desc_t    d = ang_desc(5, 4, 3, 3, 2);
+  uint32_t     tab[8], x[4];
+  eu_ang_res_t res;
+  uint64_t     sat = 0;
+
+  /* rows 0 and 2 hold +c at column 0 and -c at column 4: P ties at odd u, Q at v = 1, 3 */
+  tab[0] = pack16(-32768, 0);
+  tab[1] = EU_TBL_POS(0, 0, 1, 0);
+  tab[2] = pack16(-32768, 0);
+  tab[3] = EU_TBL_POS(4, 0, 1, 0);
+  tab[4] = pack16(-32768, 0);
+  tab[5] = EU_TBL_POS(0, 2, 1, 0);
+  tab[6] = pack16(-32768, 0);
+  tab[7] = EU_TBL_POS(4, 2, 1, 0);
+  x[0]   = pack16(-1000, 0);
+  x[1]   = pack16(1000, 0);
+  x[2]   = pack16(1000, 0);
+  x[3]   = pack16(-1000, 0);
+  eu_ang_record(&d, tab, x, 0, &res, &sat);
+  CHECK(res.valid && res.az_bin == 1 && res.el_bin == 1 && sat == 0,
+        "ties: bins (%u, %u), expected (1, 1)", res.az_bin, res.el_bin);
+  /* P[u] = 2·250² at odd u and 0 at even u; Q = 125² at v = 1 and 3, 0 at v = 0 and 2 */
+  CHECK(res.lq[0] == 0xFFFF && res.lq[2] == 0xFFFF && res.lq[1] == eu_log2q(2 * 250 * 250) &&
+            res.lq[3] == 0xFFFF && res.lq[4] == eu_log2q(125 * 125) && res.lq[5] == 0xFFFF,
+        "tie Lq values %04x %04x %04x %04x %04x %04x", res.lq[0], res.lq[1], res.lq[2], res.lq[3],
+        res.lq[4], res.lq[5]);
+
+  /* nothing in the grid */
+  memset(x, 0, sizeof(x));
+  eu_ang_record(&d, tab, x, 0, &res, &sat);
+  CHECK(!res.valid && res.az_bin == 0 && res.el_bin == 0 && res.lq[0] == 0xFFFF &&
+            res.lq[1] == 0xFFFF && res.lq[2] == 0xFFFF && res.lq[3] == 0xFFFF &&
+            res.lq[4] == 0xFFFF && res.lq[5] == 0xFFFF,
+        "empty grid: valid %u, Lq not 0xFFFF", res.valid);
+  CHECK(eu_ang_lq(0) == 0xFFFF && eu_ang_lq(1) == 0 && eu_ang_lq(1ull << 35) == 35 * 256 &&
+            eu_ang_lq(3) == 256 + 150,
+        "Lq of 0, 1, 2^35, 3");
+
+  /* E = 1: Q[0] is row 0's power at u*, whatever the other rows hold */
+  eu_rng_t rng;
+  eu_rng_seed(&rng, 21);
+  for (unsigned trial = 0; trial < 40; trial++) {
+    eu_desc_t e1 = ang_desc(5, 24, 3, 3, 0);
+    uint32_t  t2[48], x2[24], row0[8], spec0[8];
+    e1.az_scale = eu_rng_below(&rng, 128);
+    memset(row0, 0, sizeof(row0));
+    for (unsigned c = 0; c < 24; c++) {
+      t2[2 * c]     = pack16(-32768, 0);
+      t2[2 * c + 1] = EU_TBL_POS(c % 8, c / 8, 1, 0);
+      x2[c]         = pack16((long)eu_rng_below(&rng, 4000) - 2000, (long)eu_rng_below(&rng, 4000) - 2000);
+      if (c < 8) row0[c] = pack16(-(int16_t)(x2[c] & 0xFFFF), -(int16_t)(x2[c] >> 16));
+    }
+    uint64_t s1 = 0, s2 = 0;
+    eu_ang_record(&e1, t2, x2, 0, &res, &s1);
+    eu_ang_fft(row0, 3, e1.az_scale, spec0, &s2);
+    int64_t  re = (int16_t)(spec0[res.az_bin] & 0xFFFF), im = (int16_t)(spec0[res.az_bin] >> 16);
+    uint16_t q  = eu_ang_lq((uint64_t)(re * re + im * im));
+    CHECK(res.el_bin == 0 && res.lq[3] == q && res.lq[4] == q && res.lq[5] == q,
+          "E = 1 trial %u: v* %u, Lq %04x %04x %04x against %04x", trial, res.el_bin, res.lq[3],
+          res.lq[4], res.lq[5], q);
+
+    /* AZ_SCALE and EL_SCALE bits above their sizes */
+    eu_ang_res_t wide;
+    eu_desc_t    e2 = e1;
+    e2.az_scale |= 0x78;
+    e1.az_scale &= 0x07;
+    eu_ang_record(&e1, t2, x2, 0, &res, &s1);
+    eu_ang_record(&e2, t2, x2, 0, &wide, &s1);
+    CHECK(same_result(&res, &wide), "AZ_SCALE bits from A_LOG2 up change the result");
+  }
+
+  /* saturation in the azimuth FFT is counted: a full-scale row without halving */
+  eu_desc_t s = ang_desc(5, 8, 1, 3, 0);
+  uint32_t  t3[16], x3[8];
+  s.az_scale = 0;
+  for (unsigned c = 0; c < 8; c++) {
+    t3[2 * c]     = pack16(-32768, 0);
+    t3[2 * c + 1] = EU_TBL_POS(c, 0, 1, 0);
+    x3[c]         = pack16(-20000, 0);
+  }
+  sat = 0;
+  eu_ang_record(&s, t3, x3, 0, &res, &sat);
+  CHECK(sat > 0 && res.az_bin == 0, "unscaled full-scale azimuth FFT: %llu clips, bin %u",
+        (unsigned long long)sat, res.az_bin);
+}
+
+/* A range-only job with ANG_EN: access order, 32-byte records, ANG_SAT */
+typedef struct {
+  unsigned fetch, tbl, pm, gather, snap, rec, other, order_bad;
+  unsigned rec_len;
+  eu_acc_t last;
+} job_trace_t;
+
+static void trace_job(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
+                      uint32_t index) {
+  job_trace_t *t = arg;
+  (void)addr;
+  (void)write;
+  (void)index;
+  switch (tag) {
+    case EU_ACC_FETCH: t->fetch++; break;
+    case EU_ACC_TBL:
+      if (t->pm || t->gather) t->order_bad++;
+      t->tbl++;
+      break;
+    case EU_ACC_PM_RD: t->pm++; break;
+    case EU_ACC_GATHER: t->gather++; break;
+    case EU_ACC_SNAP: t->snap++; break;
+    case EU_ACC_REC:
+      t->rec++;
+      t->rec_len = len;
+      if (t->last != EU_ACC_GATHER && t->last != EU_ACC_SNAP) t->order_bad++;
+      break;
+    default: t->other++; break;
+  }
+  t->last = tag;
+}
+
+static void test_ang_job(void) {
+  for (unsigned snap = 0; snap < 2; snap++) {
+    eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+    eu_rng_t  rng;
+    eu_desc_t d   = ang_desc(5, 12, 1, 4, 0);
+    eu_rng_seed(&rng, 31 + snap);
+    d.snap_en       = snap;
+    d.range_start   = 10;
+    d.range_count   = 40;
+    d.rep_start     = 10;
+    d.rep_count     = 40;
+    d.rec_limit     = 1000;
+    d.combine       = EU_COMBINE_RANGE;
+    d.rcfar.p       = 4;
+    d.rcfar.g       = 1;
+    d.rcfar.mode    = EU_MODE_CA;
+    d.rcfar.m       = 3;
+    d.rcfar.e       = 26;
+    d.pm_base       = 0x200000;
+    d.pm_row_stride = 0x1000;
+    d.rec_base      = 0x300000;
+    d.snap_base     = 0x310000;
+    d.snap_stride   = 0x400;
+    d.tbl_base      = 0x320010;
+    d.az_scale      = snap ? 0x0F : 0;
+
+    eu_scene_t scene;
+    eu_scene_init(&scene, 1000.0);
+    for (unsigned n = 0; n < 12; n++)
+      eu_scene_target(&scene, 12 + 3 * n, n < 2 ? 15.0 + n : (double)((7 * n) % 32), 4e6);
+    eu_gen_power_map(mem, &rng, &d, 10, 50, &scene, 0.0, 0, 4);
+    eu_grid_t g;
+    eu_grid_init(&g, &d, 2);
+    eu_grid_errors(&g, &rng, 0.3, 1.0);
+    eu_grid_table(mem, &g, d.tbl_base);
+    for (unsigned k = 0; k < 32; k++)
+      for (unsigned r = 10; r < 50; r++) {
+        eu_ang_target_t t = {r, (double)k, (double)((r + k) % 16), 0, 2000 + 100.0 * k, 0};
+        eu_gen_ang_cell(mem, &rng, &d, &g, r, k, &t, 1, 30.0);
+      }
+
+    uint32_t w[EU_DESC_WORDS_LARGE];
+    eu_desc_encode(&d, w);
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1000 + 4 * i, w[i]);
+
+    job_trace_t  tr;
+    eu_job_res_t res;
+    memset(&tr, 0, sizeof(tr));
+    tr.last = EU_ACC_TAGS;
+    eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res, trace_job, &tr);
+    eu_model_cpl(mem, 0x1000, EU_CODE_OK, &res, 0, 0);
+    CHECK(res.rule == 0 && res.records > 5, "angle job: rule %u, %u records", res.rule, res.records);
+    CHECK(tr.fetch == 9 && tr.tbl == 24 && tr.pm == 32 * 40 && tr.gather == 12 * res.records &&
+              tr.snap == (snap ? 12 * res.records : 0) && tr.rec == res.records && tr.rec_len == 32 &&
+              tr.other == 0 && tr.order_bad == 0,
+          "angle job accesses: fetch %u table %u map %u gather %u snapshot %u records %u of %u bytes, "
+          "other %u, out of order %u",
+          tr.fetch, tr.tbl, tr.pm, tr.gather, tr.snap, tr.rec, tr.rec_len, tr.other, tr.order_bad);
+
+    /* every record's angle words from its own cell */
+    uint32_t table[24];
+    uint64_t sat = 0;
+    unsigned wrong = 0, hits = 0;
+    eu_grid_words(&g, table);
+    for (unsigned i = 0; i < res.records; i++) {
+      uint64_t a  = d.rec_base + 32ull * i;
+      uint32_t w0 = eu_mem_rd32(mem, a);
+      unsigned r = EU_REC_RANGE(w0), k = EU_REC_DOPPLER(w0);
+      uint32_t x[12], words[4];
+      eu_ang_res_t ang;
+      for (unsigned c = 0; c < 12; c++)
+        x[c] = eu_mem_rd32(mem, d.dc_base + c * d.dc_chan_stride + r * d.dc_range_stride + 4 * k);
+      eu_ang_record(&d, table, x, k, &ang, &sat);
+      eu_ang_words(&ang, words);
+      for (unsigned n = 0; n < 4; n++) wrong += eu_mem_rd32(mem, a + 16 + 4 * n) != words[n];
+      wrong += ((w0 & EU_REC_SNAP) != 0) != snap;
+      hits += ang.az_bin == (r + k) % 16;
+      if (snap)
+        for (unsigned c = 0; c < 12; c++) wrong += eu_mem_rd32(mem, d.snap_base + i * d.snap_stride + 4 * c) != x[c];
+    }
+    CHECK(wrong == 0 && hits == res.records, "angle job: %u wrong words, %u of %u bins right", wrong,
+          hits, res.records);
+    CHECK(eu_mem_rd32(mem, 0x1000 + EU_CPL_ANG_SAT) == sat && res.ang_sat == sat && (snap || sat > 0),
+          "ANG_SAT %u, res %u, records give %llu", eu_mem_rd32(mem, 0x1000 + EU_CPL_ANG_SAT),
+          res.ang_sat, (unsigned long long)sat);
+
+    /* the same ring slot read as a 128-byte descriptor fails rule 14 without data access */
+    memset(&tr, 0, sizeof(tr));
+    eu_model_job(mem, 0x1000, EU_PASS_BOTH, &res, trace_job, &tr);
+    CHECK(res.rule == 14 && tr.fetch == 6 && tr.tbl + tr.pm + tr.gather + tr.other == 0,
+          "ANG_EN in a 128-byte ring: rule %u", res.rule);
+    eu_mem_free(mem);
+  }
+}
+
+
+/* Both passes: targets in the range cube come out of the Doppler pass in the right bins */
+static void test_ang_cube(void) {
+  eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+  eu_rng_t  rng;
+  eu_desc_t d = ang_desc(5, 16, 2, 3, 1);
+  eu_rng_seed(&rng, 41);
+
+  d.pass              = EU_PASS_BOTH;
+  d.snap_en           = 1;
+  d.peak_en           = 1;
+  d.combine           = EU_COMBINE_RANGE;
+  d.stage_scale       = 0x1F;
+  d.range_start       = 100;
+  d.range_count       = 24;
+  d.rep_start         = 100;
+  d.rep_count         = 24;
+  d.rec_limit         = 4096;
+  d.dcfar.p           = 4;
+  d.dcfar.g           = 1;
+  d.dcfar.m           = 1;
+  d.dcfar.e           = 26;
+  d.rcfar             = d.dcfar;
+  d.rcfar.m           = 2;
+  d.cube_base         = 0x400000;
+  d.cube_chirp_stride = 0x1000;
+  d.cube_chan_stride  = 0x20000;
+  d.dc_range_stride   = 0x80;
+  d.pm_base           = 0x600000;
+  d.pm_row_stride     = 0x1000;
+  d.rec_base          = 0x700000;
+  d.snap_base         = 0x710000;
+  d.snap_stride       = 0x40;
+  d.win_base          = 0x720000;
+  d.tbl_base          = 0x730000;
+  CHECK(eu_desc_validate(&d) == 0, "two-pass angle descriptor fails rule %u", eu_desc_validate(&d));
+
+  eu_grid_t g;
+  eu_grid_init(&g, &d, 2);
+  eu_grid_errors(&g, &rng, 0.4, 1.5);
+  eu_grid_table(mem, &g, d.tbl_base);
+  eu_gen_window(mem, d.win_base, 32, EU_WIN_RECT);
+
+  eu_ang_target_t t[4] = {{104, -16.0, 2, 1, 3000, 0.3}, {109, 15.0, 6, 0, 3000, 1.1},
+                          {114, 3.0, 0, 1, 3000, 2.0},   {119, -5.0, 5, 0, 3000, 0.7}};
+  eu_gen_ang_cube(mem, &rng, &d, &g, 100, 124, t, 4, 20.0);
+
+  uint32_t w[EU_DESC_WORDS_LARGE];
+  eu_desc_encode(&d, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x2000 + 4 * i, w[i]);
+  eu_job_res_t res;
+  eu_model_job_size(mem, 0x2000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res, NULL, NULL);
+
+  unsigned found = 0;
+  for (unsigned i = 0; i < res.records; i++) {
+    uint32_t w0 = eu_mem_rd32(mem, d.rec_base + 32ull * i);
+    uint32_t w4 = eu_mem_rd32(mem, d.rec_base + 32ull * i + 16);
+    for (unsigned n = 0; n < 4; n++) {
+      unsigned k = (unsigned)((int)t[n].k + 32) % 32;
+      if (EU_REC_RANGE(w0) != t[n].r || EU_REC_DOPPLER(w0) != k) continue;
+      found++;
+      CHECK(EU_REC_AZ_BIN(w4) == (unsigned)t[n].az && EU_REC_EL_BIN(w4) == (unsigned)t[n].el &&
+                (w4 & EU_REC_ANG_VALID),
+            "two-pass target %u at (%u, %u): bins (%u, %u)", n, (unsigned)t[n].az,
+            (unsigned)t[n].el, EU_REC_AZ_BIN(w4), EU_REC_EL_BIN(w4));
+    }
+  }
+  CHECK(res.rule == 0 && found == 4 && res.ang_sat == 0,
+        "two-pass angle job: %u of 4 targets recorded among %u records, %u angle clips", found,
+        res.records, res.ang_sat);
+  eu_mem_free(mem);
+}
+
 /* ===========================================================================
  * Cases, expected image and comparison
  * =========================================================================== */
@@ -334,8 +974,8 @@ static int model_dut(void) {
     uint64_t base = eu_case_ring_base(p);
     unsigned size = eu_case_ring_size(p);
     for (unsigned n = 0; n < eu_case_ring_count(p); n++) {
-      uint64_t desc = base + EU_DESC_BYTES * (n % size);
-      eu_model_ring(dut, base, size, n, 1);
+      uint64_t desc = base + (uint64_t)eu_case_ring_desc(p) * (n % size);
+      eu_model_ring(dut, base, size, eu_case_ring_desc(p), n, 1);
       eu_case_burst(desc + EU_CPL_WORD, 2);
     }
   }
@@ -351,7 +991,9 @@ static void test_cases(void) {
     int faulty = strncmp(name, "err_", 4) == 0 || strcmp(name, "reset_mid") == 0 ||
                  strcmp(name, "abort_mid") == 0 || strcmp(name, "abort_err") == 0 ||
                  strcmp(name, "abort_writes") == 0 || strcmp(name, "abort_states") == 0 ||
-                 strcmp(name, "random") == 0 || strcmp(name, "overflow_tile") == 0;
+                 strcmp(name, "random") == 0 || strcmp(name, "overflow_tile") == 0 ||
+                 strcmp(name, "ang_errors") == 0 || strcmp(name, "ang_reset") == 0 ||
+                 strcmp(name, "ang_random") == 0;
     if (strncmp(name, "perf_", 5) == 0) continue;
     CHECK(eu_case_build(name, 1) == 0, "case %s does not build", name);
     printf("--- case %s: %u descriptors, budget %lld cycles\n", name, eu_case_ring_count(0),
@@ -361,7 +1003,7 @@ static void test_cases(void) {
 
     /* every job of the case: code and record count */
     for (unsigned n = 0; n < eu_case_ring_count(0); n++) {
-      uint64_t desc = eu_case_ring_base(0) + EU_DESC_BYTES * (n % eu_case_ring_size(0));
+      uint64_t desc = eu_case_ring_base(0) + (uint64_t)eu_case_ring_desc(0) * (n % eu_case_ring_size(0));
       uint32_t cpl  = eu_mem_rd32(eu_case_dut(), desc + EU_CPL_WORD);
       printf("    descriptor %2u: code %u rule %2u records %4u dropped %u fft_sat %u nci_sat %u\n", n,
              EU_CPL_CODE(cpl), EU_CPL_RULE(cpl), eu_mem_rd32(eu_case_dut(), desc + EU_CPL_REC_COUNT),
@@ -376,7 +1018,7 @@ static void test_cases(void) {
   model_dut();
   uint64_t desc = eu_case_ring_base(0);
   eu_desc_t d;
-  eu_model_fetch(eu_case_dut(), desc, &d);
+  eu_model_fetch(eu_case_dut(), desc, EU_DESC_SIZE_SMALL, &d);
   uint32_t count = eu_mem_rd32(eu_case_dut(), desc + EU_CPL_REC_COUNT);
   CHECK(count > 0, "ca_small has no records");
   eu_mem_wr8(eu_case_dut(), d.rec_base + 16 * (count - 1) + 5, 0x5A ^ eu_mem_rd8(eu_case_dut(), d.rec_base + 16 * (count - 1) + 5));
@@ -392,6 +1034,13 @@ int main(int argc, char **argv) {
   test_arith();
   test_fft();
   test_cfar();
+  test_ang_desc();
+  test_ang_targets();
+  test_ang_input();
+  test_ang_scatter();
+  test_ang_corner();
+  test_ang_job();
+  test_ang_cube();
   test_cases();
   printf("model self-test: %d checks, %d failures\n", checks, failures);
   printf(failures ? "TEST FAILED\n" : "TEST PASSED\n");

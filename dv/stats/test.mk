@@ -11,12 +11,19 @@ STATS_BUILD = mkdir -p $(STATS_DIR) && gcc $(STATS_CFLAGS) -o $(STATS_DIR)/$(STA
   dv/stats/$(STATS_PROG).c $(STATS_LIBSRC) -lm
 STATS_TEST  = scripts/run_test.sh $@ sh -c '$(STATS_BUILD) && $(STATS_RUN)'
 
-TESTS += stats_fft stats_alpha stats_compare stats_scale
+TESTS += stats_fft stats_ang stats_alpha stats_compare stats_scale
 
 stats_fft: STATS_PROG = stats_fft
 stats_fft: STATS_RUN  = $(STATS_DIR)/stats_fft $(STATS_DIR)/fft_cases.txt && \
   python3 dv/stats/stats_fft.py $(STATS_DIR)/fft_cases.txt
 stats_fft:
+	@$(STATS_TEST)
+
+# Angle FFT at A = 128 against NumPy, and whole grids against its peaks and Lq
+stats_ang: STATS_PROG = stats_ang
+stats_ang: STATS_RUN  = $(STATS_DIR)/stats_ang $(STATS_DIR)/ang_cases.txt && \
+  python3 dv/stats/stats_ang.py $(STATS_DIR)/ang_cases.txt
+stats_ang:
 	@$(STATS_TEST)
 
 stats_alpha: STATS_PROG = stats_alpha
