@@ -1,0 +1,693 @@
+// =============================================================================
+// eu_ang_in.sv : channel table, calibration, rotation and grid scatter
+// =============================================================================
+
+`include "eu_assert.svh"
+
+module eu_ang_in
+  import eu_pkg::*;
+  import eu_fft_pkg::*;
+  import eu_ang_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [ ChanCntW-1:0] channels_i,
+    input logic [ FftLog2W-1:0] fft_log2_i,
+    input logic [AngALog2W-1:0] a_log2_i,
+    input logic [ AngRowsW-1:0] rows_i,
+    input logic [ AxiAddrW-1:0] tbl_base_i,
+    input logic                 start_i,
+    input logic                 flush_i,
+    input logic                 loan_i,
+
+    // Channel-table read client
+    output logic     tbl_cmd_valid_o,
+    input  logic     tbl_cmd_ready_i,
+    output rd_cmd_t  tbl_cmd_o,
+    input  logic     tbl_rsv_valid_i,
+    output logic     tbl_rsv_ready_o,
+    input  rd_rsv_t  tbl_rsv_i,
+    input  logic     tbl_data_valid_i,
+    input  rd_beat_t tbl_data_i,
+
+    // Gathered elements
+    input  logic     smp_valid_i,
+    output logic     smp_ready_o,
+    input  ang_smp_t smp_i,
+
+    // Grid pairs to the engine
+    output logic grid_valid_o,
+    input  logic grid_ready_i,
+    output logic grid_sel_o,
+    input  logic grid_free_i,
+    input  logic grid_free_sel_i,
+
+    // Twiddle port
+    output logic     [ThetaW-1:0] tw_index_o,
+    input  twiddle_t              tw_i,
+
+    // Table banks, then grid banks
+    output bank_req_t [TableBanks+GridBanks-1:0]                bank_req_o,
+    input  logic      [          TableBanks-1:0][LoanWordW-1:0] bank_rdata_i,
+
+    output logic [AngSatW-1:0] sat_o,
+    output logic               busy_o
+);
+
+  localparam int unsigned TableBeatW = ChanW - 1;
+  localparam int unsigned PhaseW     = 10;  // k_s, -256 to 255
+  localparam int unsigned PhaseProdW = PhaseW + AngFracW + 1;
+  localparam int unsigned PreSumW    = IqW + 1;
+  localparam int unsigned KW         = IqW + PreSumW;
+
+  // ===========================================================================
+  // Table load
+  // ===========================================================================
+
+  // The table is one run of 2C elements. A beat holds entries 2j and 2j + 1
+  // and is stored on arrival in the four table banks at address j, so every
+  // reservation is granted at once and the whole table can be in flight.
+
+  typedef enum logic [1:0] {
+    TblIdle,
+    TblCmd,
+    TblData,
+    TblLoaded
+  } tbl_state_e;
+
+  tbl_state_e                  tbl_state_q;
+  logic       [TableBeatW-1:0] tbl_beat_q;
+  logic                        tbl_store;
+  logic                        tbl_store_end;
+
+  assign tbl_store           = tbl_data_valid_i && (tbl_state_q == TblData) && !flush_i;
+  assign tbl_store_end       = tbl_store && tbl_data_i.last;
+  assign tbl_rsv_ready_o     = (tbl_state_q == TblData) && !flush_i;
+
+  assign tbl_cmd_valid_o     = (tbl_state_q == TblCmd);
+  assign tbl_cmd_o.addr      = tbl_base_i;
+  assign tbl_cmd_o.run_elems = RunElemW'({channels_i, 1'b0});
+  assign tbl_cmd_o.runs1     = 10'd1;
+  assign tbl_cmd_o.stride1   = '0;
+  assign tbl_cmd_o.runs2     = ChanCntW'(1);
+  assign tbl_cmd_o.stride2   = '0;
+  assign tbl_cmd_o.gather    = 1'b0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_state_q <= TblIdle;
+      tbl_beat_q  <= '0;
+    end else if (flush_i) begin
+      tbl_state_q <= TblIdle;
+      tbl_beat_q  <= '0;
+    end else begin
+      unique case (tbl_state_q)
+        TblIdle: begin
+          if (start_i) begin
+            tbl_state_q <= TblCmd;
+          end
+        end
+        TblCmd: begin
+          if (tbl_cmd_ready_i) begin
+            tbl_state_q <= TblData;
+          end
+        end
+        TblData: begin
+          if (tbl_store_end) begin
+            tbl_state_q <= TblLoaded;
+          end
+        end
+        default: begin
+          if (start_i) begin
+            tbl_state_q <= TblCmd;
+          end
+        end
+      endcase
+
+      if (start_i) begin
+        tbl_beat_q <= '0;
+      end else if (tbl_store) begin
+        tbl_beat_q <= tbl_beat_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Grid clear
+  // ===========================================================================
+
+  // Both grid pairs are cleared once per range pass. Cells that no channel
+  // fills stay zero afterwards, because the engine only reads the grid.
+
+  logic                clear_active_q;
+  logic                clear_done_q;
+  logic [LoanRowW-1:0] clear_addr_q;
+  logic                clear_write;
+
+  assign clear_write = clear_active_q && loan_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_active_q <= 1'b0;
+      clear_done_q   <= 1'b0;
+      clear_addr_q   <= '0;
+    end else if (flush_i) begin
+      clear_active_q <= 1'b0;
+      clear_done_q   <= 1'b0;
+      clear_addr_q   <= '0;
+    end else if (start_i) begin
+      clear_active_q <= 1'b1;
+      clear_done_q   <= 1'b0;
+      clear_addr_q   <= '0;
+    end else if (clear_write) begin
+      clear_addr_q <= clear_addr_q + 1'b1;
+      if (clear_addr_q == '1) begin
+        clear_active_q <= 1'b0;
+        clear_done_q   <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Grid pair ownership
+  // ===========================================================================
+
+  // A record fills pair fill_q. The pair is closed when its last element is
+  // taken, done once that element is scattered, and handed to the engine in
+  // record order. It returns with the engine's free pulse.
+
+  logic                 ready_to_fill;
+  logic [GridPairs-1:0] owned_q;
+  logic [GridPairs-1:0] closed_q;
+  logic [GridPairs-1:0] done_q;
+  logic                 fill_q;
+  logic                 hand_q;
+  logic                 open_q;
+  logic                 mult_busy;
+  logic                 smp_take;
+  logic                 grid_take;
+  logic                 scatter_last;
+  logic                 scatter_pair;
+
+  assign ready_to_fill = (tbl_state_q == TblLoaded) && clear_done_q;
+  assign smp_ready_o   = ready_to_fill && owned_q[fill_q] && !closed_q[fill_q] && !mult_busy &&
+                         !flush_i;
+  assign smp_take      = smp_valid_i && smp_ready_o;
+
+  assign grid_valid_o  = done_q[hand_q];
+  assign grid_sel_o    = hand_q;
+  assign grid_take     = grid_valid_o && grid_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q  <= '1;
+      closed_q <= '0;
+      done_q   <= '0;
+      fill_q   <= 1'b0;
+      hand_q   <= 1'b0;
+      open_q   <= 1'b0;
+    end else if (flush_i || start_i) begin
+      owned_q  <= '1;
+      closed_q <= '0;
+      done_q   <= '0;
+      fill_q   <= 1'b0;
+      hand_q   <= 1'b0;
+      open_q   <= 1'b0;
+    end else begin
+      if (smp_take) begin
+        open_q <= !smp_i.last;
+        if (smp_i.last) begin
+          closed_q[fill_q] <= 1'b1;
+          fill_q           <= !fill_q;
+        end
+      end
+
+      if (scatter_last) begin
+        done_q[scatter_pair] <= 1'b1;
+      end
+
+      if (grid_take) begin
+        owned_q[hand_q]  <= 1'b0;
+        closed_q[hand_q] <= 1'b0;
+        done_q[hand_q]   <= 1'b0;
+        hand_q           <= !hand_q;
+      end
+
+      if (grid_free_i) begin
+        owned_q[grid_free_sel_i] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Table read
+  // ===========================================================================
+
+  // Gain and position of the channel
+
+  typedef struct packed {
+    cplx_t             sample;
+    logic              odd;
+    logic [PhaseW-1:0] phase;  // k_s
+    logic              last;
+    logic              pair;
+  } read_stage_t;
+
+  logic        [PhaseW-1:0] doppler_wide;
+  logic        [PhaseW-1:0] points;
+  logic                     upper_half;
+  logic                     read_valid_q;
+  read_stage_t              read_q;
+
+  assign doppler_wide = PhaseW'(smp_i.doppler);
+  assign points       = PhaseW'(1) << fft_log2_i;
+  assign upper_half   = smp_i.doppler[fft_log2_i-1'b1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= smp_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (smp_take) begin
+      read_q.sample <= smp_i.sample;
+      read_q.odd    <= smp_i.chan[0];
+      read_q.phase  <= doppler_wide - (upper_half ? points : '0);
+      read_q.last   <= smp_i.last;
+      read_q.pair   <= fill_q;
+    end
+  end
+
+  // ===========================================================================
+  // Calibration operands
+  // ===========================================================================
+
+  typedef struct packed {
+    cplx_t             sample;
+    cplx_t             gain;
+    ang_pos_t          pos;
+    logic [PhaseW-1:0] phase;
+    logic              last;
+    logic              pair;
+  } cal_stage_t;
+
+  logic       cal_valid_q;
+  cal_stage_t cal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cal_valid_q <= 1'b0;
+    end else begin
+      cal_valid_q <= read_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      cal_q.sample <= read_q.sample;
+      cal_q.gain   <= read_q.odd ? bank_rdata_i[BankGainOdd] : bank_rdata_i[BankGainEven];
+      cal_q.pos    <= read_q.odd ? bank_rdata_i[BankPosOdd] : bank_rdata_i[BankPosEven];
+      cal_q.phase  <= read_q.phase;
+      cal_q.last   <= read_q.last;
+      cal_q.pair   <= read_q.pair;
+    end
+  end
+
+  // Scatter target of the channel
+  logic                 cal_hit;
+  logic [GridWordW-1:0] cal_word;
+
+  assign cal_hit  = cal_q.pos.en && ({1'b0, cal_q.pos.row} < rows_i) &&
+                    ((cal_q.pos.col >> a_log2_i) == '0);
+  assign cal_word = (GridWordW'(cal_q.pos.row) << a_log2_i) | GridWordW'(cal_q.pos.col);
+
+  // ===========================================================================
+  // Shared complex multiplier
+  // ===========================================================================
+
+  // One product of three multipliers serves both steps: k1 = c(a + b),
+  // k2 = a(d - c) and k3 = b(c + d) give re = k1 - k3 and im = k1 + k2.
+  // Calibration enters from the operand stage and rotation from the twiddle
+  // stage, five cycles apart, so an element is not taken while a calibration
+  // is in the sum stage: its rotation would meet the new calibration.
+
+  typedef struct packed {
+    logic                 last;
+    logic                 pair;
+    logic                 hit;
+    logic [GridWordW-1:0] word;
+  } tag_t;
+
+  typedef struct packed {
+    logic signed [IqW-1:0]     a;
+    logic signed [IqW-1:0]     b;
+    logic signed [PreSumW-1:0] ab;  // a + b
+    logic signed [IqW-1:0]     c;
+    logic signed [PreSumW-1:0] cd;  // c + d
+    logic signed [PreSumW-1:0] dc;  // d - c
+  } operand_t;
+
+  logic                         rot_valid_q;
+  cplx_t                        rot_sample_q;
+  twiddle_t                     rot_twiddle_q;
+  tag_t                         rot_tag_q;
+
+  logic                         op_valid_q;
+  logic                         op_rotate_q;
+  operand_t                     op_q;
+  tag_t                         op_tag_q;
+  logic signed [PhaseProdW-1:0] op_phase_q;
+  operand_t                     op_d;
+  tag_t                         cal_tag;
+  logic signed [PhaseProdW-1:0] phase_wide;
+  logic signed [PhaseProdW-1:0] frac_wide;
+
+  assign cal_tag    = '{last: cal_q.last, pair: cal_q.pair, hit: cal_hit, word: cal_word};
+  assign phase_wide = PhaseProdW'($signed(cal_q.phase));
+  assign frac_wide  = PhaseProdW'(cal_q.pos.frac);
+
+  always_comb begin
+    if (rot_valid_q) begin
+      op_d.a  = rot_sample_q.i;
+      op_d.b  = rot_sample_q.q;
+      op_d.c  = rot_twiddle_q.re;
+      op_d.cd = PreSumW'(rot_twiddle_q.sum);
+      op_d.dc = PreSumW'(rot_twiddle_q.diff);
+    end else begin
+      op_d.a  = cal_q.sample.i;
+      op_d.b  = cal_q.sample.q;
+      op_d.c  = cal_q.gain.i;
+      op_d.cd = PreSumW'(cal_q.gain.i) + PreSumW'(cal_q.gain.q);
+      op_d.dc = PreSumW'(cal_q.gain.q) - PreSumW'(cal_q.gain.i);
+    end
+    op_d.ab = PreSumW'(op_d.a) + PreSumW'(op_d.b);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+    end else begin
+      op_valid_q <= (rot_valid_q || cal_valid_q) && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rot_valid_q || cal_valid_q) begin
+      op_q        <= op_d;
+      op_rotate_q <= rot_valid_q;
+      op_tag_q    <= rot_valid_q ? rot_tag_q : cal_tag;
+      op_phase_q  <= phase_wide * frac_wide;
+    end
+  end
+
+  // Products
+  logic                     prod_valid_q;
+  logic                     prod_rotate_q;
+  logic signed [    KW-1:0] k1_q;
+  logic signed [    KW-1:0] k2_q;
+  logic signed [    KW-1:0] k3_q;
+  tag_t                     prod_tag_q;
+  logic        [ThetaW-1:0] prod_theta_q;
+  logic        [ThetaW-1:0] theta;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_valid_q <= 1'b0;
+    end else begin
+      prod_valid_q <= op_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_valid_q) begin
+      k1_q          <= op_q.c * op_q.ab;
+      k2_q          <= op_q.a * op_q.dc;
+      k3_q          <= op_q.b * op_q.cd;
+      prod_rotate_q <= op_rotate_q;
+      prod_tag_q    <= op_tag_q;
+      prod_theta_q  <= theta;
+    end
+  end
+
+  // Sums
+  logic                         sum_valid_q;
+  logic                         sum_rotate_q;
+  wide_pre_round_t              sum_re_q;
+  wide_pre_round_t              sum_im_q;
+  tag_t                         sum_tag_q;
+  logic            [ThetaW-1:0] sum_theta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= prod_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prod_valid_q) begin
+      sum_re_q     <= wide_pre_round(ProdW'(k1_q) - ProdW'(k3_q));
+      sum_im_q     <= wide_pre_round(ProdW'(k1_q) + ProdW'(k2_q));
+      sum_rotate_q <= prod_rotate_q;
+      sum_tag_q    <= prod_tag_q;
+      sum_theta_q  <= prod_theta_q;
+    end
+  end
+
+  // Rounding, by 15 bits for calibration and by 14 for rotation
+  rounded_t              rounded_re;
+  rounded_t              rounded_im;
+  logic                  res_valid_q;
+  logic                  res_rotate_q;
+  cplx_t                 res_q;
+  logic     [       1:0] res_sat_q;
+  tag_t                  res_tag_q;
+  logic     [ThetaW-1:0] res_theta_q;
+
+  assign mult_busy  = sum_valid_q && !sum_rotate_q;
+  assign rounded_re = wide_round_sat(sum_re_q, !sum_rotate_q);
+  assign rounded_im = wide_round_sat(sum_im_q, !sum_rotate_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+    end else begin
+      res_valid_q <= sum_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q) begin
+      res_q        <= '{q: rounded_im.value, i: rounded_re.value};
+      res_sat_q    <= {rounded_im.sat, rounded_re.sat};
+      res_rotate_q <= sum_rotate_q;
+      res_tag_q    <= sum_tag_q;
+      res_theta_q  <= sum_theta_q;
+    end
+  end
+
+  assign sat_o = res_valid_q ? AngSatW'(res_sat_q[0]) + AngSatW'(res_sat_q[1]) : '0;
+
+  // ===========================================================================
+  // Rotation phase
+  // ===========================================================================
+
+  // theta = rhe(k_s * F, L + 3) mod 512, from the product registered with
+  // the calibration operands. Only its low nine bits are kept.
+
+  logic [      ThetaW:0] phase_shifted;
+  logic [PhaseProdW-1:0] phase_below;
+  logic                  phase_sticky;
+  logic [  FftLog2W+1:0] round_shift;
+
+  assign round_shift   = {2'b00, fft_log2_i} + (FftLog2W + 2)'(2);
+  assign phase_shifted = (ThetaW + 1)'(op_phase_q >>> round_shift);
+  assign phase_below   = ~({PhaseProdW{1'b1}} << round_shift);
+  assign phase_sticky  = (op_phase_q & phase_below) != '0;
+  assign theta         = phase_shifted[ThetaW:1] +
+                         ThetaW'(phase_shifted[0] && (phase_sticky || phase_shifted[1]));
+
+  // ===========================================================================
+  // Rotation operands
+  // ===========================================================================
+
+  // The ROM port gives T'(theta) over the full circle.
+  assign tw_index_o = res_theta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_valid_q <= 1'b0;
+    end else begin
+      rot_valid_q <= res_valid_q && !res_rotate_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_valid_q && !res_rotate_q) begin
+      rot_sample_q  <= res_q;
+      rot_twiddle_q <= tw_i;
+      rot_tag_q     <= res_tag_q;
+    end
+  end
+
+  // ===========================================================================
+  // Bank requests
+  // ===========================================================================
+
+  logic scatter;
+  logic scatter_bank;
+
+  assign scatter      = res_valid_q && res_rotate_q && res_tag_q.hit;
+  assign scatter_last = res_valid_q && res_rotate_q && res_tag_q.last;
+  assign scatter_pair = res_tag_q.pair;
+  assign scatter_bank = word_bank(res_tag_q.word);
+
+  // Bit 0 of a table bank is the channel parity and bit 1 selects the
+  // position word. A beat holds g and position of the even entry in lanes 0
+  // and 1 and those of the odd entry in lanes 2 and 3.
+  bank_req_t [TableBanks-1:0] table_req;
+  bank_req_t [ GridBanks-1:0] grid_req;
+
+  always_comb begin
+    table_req = '0;
+    for (int unsigned bank = 0; bank < TableBanks; bank++) begin
+      if (tbl_store && tbl_data_i.mask[2*bank[0]+bank[1]]) begin
+        table_req[bank] = '{
+            req: 1'b1,
+            we: 1'b1,
+            addr: LoanRowW'(tbl_beat_q),
+            wdata: tbl_data_i.data[(2*bank[0]+bank[1])*LoanWordW+:LoanWordW]
+        };
+      end else if (smp_take && (bank[0] == smp_i.chan[0])) begin
+        table_req[bank] = '{req: 1'b1, we: 1'b0, addr: LoanRowW'(smp_i.chan >> 1), wdata: '0};
+      end
+    end
+  end
+
+  always_comb begin
+    grid_req = '0;
+    if (clear_write) begin
+      for (int unsigned bank = 0; bank < GridBanks; bank++) begin
+        grid_req[bank] = '{req: 1'b1, we: 1'b1, addr: clear_addr_q, wdata: '0};
+      end
+    end else if (scatter) begin
+      grid_req[2*32'(scatter_pair)+32'(scatter_bank)] = '{
+          req: 1'b1,
+          we: 1'b1,
+          addr: word_addr(res_tag_q.word),
+          wdata: res_q
+      };
+    end
+  end
+
+  assign bank_req_o = {grid_req, table_req};
+
+  // ===========================================================================
+  // Busy
+  // ===========================================================================
+
+  logic work_busy;
+
+  // The table read of a taken element is issued in the cycle it is taken.
+  assign work_busy = (tbl_state_q == TblCmd) || (tbl_state_q == TblData) || clear_active_q ||
+                     open_q || (closed_q != '0) || read_valid_q || cal_valid_q || op_valid_q ||
+                     prod_valid_q || sum_valid_q || res_valid_q || rot_valid_q;
+  assign busy_o    = start_i || smp_take || work_busy;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic unused_inputs;
+  assign unused_inputs = ^{tbl_rsv_valid_i, tbl_rsv_i, tbl_data_i.err, cal_q.pos.reserved_high,
+                           cal_q.pos.reserved_mid, cal_q.pos.reserved_low};
+
+`ifndef SYNTHESIS
+
+  // ===========================================================================
+  // Bank use and table load checks
+  // ===========================================================================
+
+  logic [TableBeatW-1:0] tbl_last_beat;
+  logic [TableBanks-1:0] table_active;
+  logic [ GridBanks-1:0] grid_active;
+  logic [ GridPairs-1:0] pair_written;
+
+  assign tbl_last_beat = TableBeatW'((channels_i - 1'b1) >> 1);
+
+  for (genvar bank = 0; bank < TableBanks; bank++) begin : gen_table_active
+    assign table_active[bank] = table_req[bank].req;
+  end
+
+  for (genvar bank = 0; bank < GridBanks; bank++) begin : gen_grid_active
+    assign grid_active[bank] = grid_req[bank].req;
+  end
+
+  for (genvar pair = 0; pair < GridPairs; pair++) begin : gen_pair_written
+    assign pair_written[pair] = grid_active[2*pair] || grid_active[2*pair+1];
+  end
+
+  // Handshakes
+  `EU_ASSERT_STABLE_HS(tbl_cmd_stable, tbl_cmd_valid_o, tbl_cmd_ready_i || flush_i, tbl_cmd_o)
+  `EU_ASSERT_STABLE_HS(grid_stable, grid_valid_o, grid_ready_i || flush_i, grid_sel_o)
+  `EU_ASSERT(smp_stable,
+             smp_valid_i && !smp_ready_o && !flush_i |=> flush_i || (smp_valid_i && $stable(smp_i)))
+  `EU_ASSERT_KNOWN(smp_valid_known, smp_valid_i)
+  `EU_ASSERT_KNOWN(grid_ready_known, grid_ready_i)
+  `EU_ASSERT_KNOWN(grid_free_known, grid_free_i)
+
+  // Table load
+  `EU_ASSERT(rsv_while_loading, tbl_rsv_valid_i && !flush_i |-> tbl_state_q == TblData)
+  `EU_ASSERT(data_while_loading, tbl_data_valid_i && !flush_i |-> tbl_state_q == TblData)
+  `EU_ASSERT(data_last_at_end, tbl_store |-> tbl_data_i.last == (tbl_beat_q == tbl_last_beat))
+  `EU_ASSERT(
+      data_full_beat,
+      tbl_store |-> tbl_data_i.mask == (tbl_data_i.last && channels_i[0] ? 4'b0011 : 4'b1111))
+  `EU_ASSERT(start_when_idle, start_i |-> !work_busy)
+  `EU_ASSERT(idle_after_flush, $past(flush_i) |-> !work_busy)
+
+  // Bank use
+  `EU_ASSERT(loan_held, (table_active != '0 || grid_active != '0) |-> loan_i)
+  `EU_ASSERT(table_one_user, !(tbl_store && smp_take))
+  `EU_ASSERT(grid_one_user, !(clear_write && scatter))
+  `EU_ASSERT(clear_owns_all, clear_write |-> owned_q == '1 && done_q == '0)
+  `EU_ASSERT(take_after_load_and_clear, smp_take |-> ready_to_fill)
+  `EU_ASSERT(scatter_after_load_and_clear, scatter |-> ready_to_fill)
+  `EU_ASSERT(scatter_single_bank, $onehot0(grid_active) || clear_write)
+  for (genvar pair = 0; pair < GridPairs; pair++) begin : gen_pair_check
+    `EU_ASSERT(write_only_owned, pair_written[pair] |-> owned_q[pair] && !done_q[pair])
+  end
+  `EU_ASSERT(free_only_lent, grid_free_i |-> !owned_q[grid_free_sel_i])
+  `EU_ASSERT(free_not_handed, !(grid_free_i && grid_take && grid_free_sel_i == hand_q))
+  `EU_ASSERT(hand_in_order, grid_valid_o |-> closed_q[hand_q])
+
+  // Multiplier schedule
+  `EU_ASSERT(one_product_per_cycle, !(rot_valid_q && cal_valid_q))
+
+  // ===========================================================================
+  // Element order
+  // ===========================================================================
+
+  logic [ChanCntW-1:0] expect_chan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_chan_q <= '0;
+    end else if (flush_i || start_i) begin
+      expect_chan_q <= '0;
+    end else if (smp_take) begin
+      expect_chan_q <= smp_i.last ? '0 : expect_chan_q + 1'b1;
+    end
+  end
+
+  `EU_ASSERT(chan_in_order, smp_take |-> ChanCntW'(smp_i.chan) == expect_chan_q)
+  `EU_ASSERT(last_on_final_chan,
+             smp_take |-> smp_i.last == (ChanCntW'(smp_i.chan) == channels_i - 1'b1))
+
+`endif
+
+endmodule
