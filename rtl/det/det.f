@@ -1,3 +1,4 @@
 rtl/det/eu_det_pkg.sv
 rtl/det/eu_det_snap.sv
+rtl/det/eu_det_hold.sv
 rtl/det/eu_det.sv

@@ -8,42 +8,54 @@ module eu_det
   import eu_pkg::*;
   import eu_det_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  cfg_t                     cfg_i,
-    input  logic                     job_start_i,
-    input  logic                     start_i,
-    input  logic                     flush_i,
-    input  logic                     det_valid_i,
-    output logic                     det_ready_o,
-    input  det_t                     det_i,
-    output logic                     cmd_valid_o,
-    input  logic                     cmd_ready_i,
-    output rd_cmd_t                  cmd_o,
-    input  logic                     rsv_valid_i,
-    output logic                     rsv_ready_o,
-    input  rd_rsv_t                  rsv_i,
-    input  logic                     data_valid_i,
-    input  rd_beat_t                 data_i,
-    output logic                     wr_cmd_valid_o,
-    input  logic                     wr_cmd_ready_i,
-    output wr_cmd_t                  wr_cmd_o,
-    output logic                     wr_beat_valid_o,
-    input  logic                     wr_beat_ready_i,
-    output wr_beat_t                 wr_beat_o,
-    input  logic                     wr_ack_valid_i,
-    input  logic                     wr_ack_err_i,
-    output logic                     done_o,
-    output logic     [RecLimitW-1:0] rec_count_o,
-    output logic     [         31:0] dropped_o,
-    output logic                     overflow_o,
-    output logic                     busy_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  cfg_t                                     cfg_i,
+    input  logic                                     job_start_i,
+    input  logic                                     start_i,
+    input  logic                                     flush_i,
+    input  logic                                     loan_i,
+    input  logic                                     det_valid_i,
+    output logic                                     det_ready_o,
+    input  det_t                                     det_i,
+    output logic                                     cmd_valid_o,
+    input  logic                                     cmd_ready_i,
+    output rd_cmd_t                                  cmd_o,
+    input  logic                                     rsv_valid_i,
+    output logic                                     rsv_ready_o,
+    input  rd_rsv_t                                  rsv_i,
+    input  logic                                     data_valid_i,
+    input  rd_beat_t                                 data_i,
+    output logic                                     smp_valid_o,
+    input  logic                                     smp_ready_i,
+    output ang_smp_t                                 smp_o,
+    input  logic                                     res_valid_i,
+    output logic                                     res_ready_o,
+    input  ang_res_t                                 res_i,
+    output bank_req_t [HoldBanks-1:0]                hold_req_o,
+    input  logic      [HoldBanks-1:0][LoanWordW-1:0] hold_rdata_i,
+    output logic                                     wr_cmd_valid_o,
+    input  logic                                     wr_cmd_ready_i,
+    output wr_cmd_t                                  wr_cmd_o,
+    output logic                                     wr_beat_valid_o,
+    input  logic                                     wr_beat_ready_i,
+    output wr_beat_t                                 wr_beat_o,
+    input  logic                                     wr_ack_valid_i,
+    input  logic                                     wr_ack_err_i,
+    output logic                                     done_o,
+    output logic      [RecLimitW-1:0]                rec_count_o,
+    output logic      [         31:0]                dropped_o,
+    output logic                                     overflow_o,
+    output logic                                     busy_o
 );
 
-  localparam int unsigned QueueDepth = 2;
+  // Release 1.0 keeps two records queued. An angle job keeps one more than
+  // the holds, for the record that waits for its angle with its snapshot
+  // written, so every hold can take a gather behind it.
+  localparam int unsigned QueueDepth = HoldBanks + 1;
+  localparam int unsigned PlainDepth = 2;
   localparam int unsigned OutstandW = 7;
   localparam int unsigned OutstandMax = 62;
-  localparam int unsigned RecordBytes = 16;
   localparam int unsigned WordBits = 32;
   localparam int unsigned ProductW = AxiAddrW;
 
@@ -69,7 +81,8 @@ module eu_det
     WrSnapCmd,
     WrSnapBeat,
     WrRecCmd,
-    WrRecBeat
+    WrRecBeat,
+    WrRecAngle
   } wr_state_e;
 
   // ===========================================================================
@@ -160,13 +173,15 @@ module eu_det
   logic       [ProductW-1:0] gather_addr_q;
   logic       [ProductW-1:0] addend_q;
   logic       [  RangeW-1:0] multiplier_q;
+  logic                      gather_en;
   logic                      queue_ready;
   logic                      queue_push;
 
+  assign gather_en   = cfg_i.snap_en || cfg_i.ang_en;
   assign cur_free    = (cur_state_q == CurEmpty);
-  assign cmd_valid_o = (cur_state_q == CurIssue) && cfg_i.snap_en && queue_ready;
+  assign cmd_valid_o = (cur_state_q == CurIssue) && gather_en && queue_ready;
   assign queue_push  = (cur_state_q == CurIssue) && queue_ready
-                     && (!cfg_i.snap_en || cmd_ready_i);
+                     && (!gather_en || cmd_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,7 +192,7 @@ module eu_det
       unique case (cur_state_q)
         CurEmpty: begin
           if (new_record) begin
-            cur_state_q <= cfg_i.snap_en ? CurAddr : CurIssue;
+            cur_state_q <= gather_en ? CurAddr : CurIssue;
           end
         end
         CurAddr: begin
@@ -233,7 +248,12 @@ module eu_det
   logic                            head_valid;
   rec_t                            head;
   logic                            head_pop;
+  logic                            fifo_ready;
+  logic                            doppler_ready;
   logic [$clog2(QueueDepth+1)-1:0] queue_count;
+
+  assign queue_ready = fifo_ready
+                     && (cfg_i.ang_en ? doppler_ready : (32'(queue_count) < PlainDepth));
 
   eu_fifo #(
       .Width($bits(rec_t)),
@@ -243,7 +263,7 @@ module eu_det
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
       .in_valid_i (queue_push && !flush_i),
-      .in_ready_o (queue_ready),
+      .in_ready_o (fifo_ready),
       .in_data_i  (cur_q),
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),
@@ -257,8 +277,12 @@ module eu_det
 
   logic       snap_valid;
   logic       snap_pop;
+  logic       snap_write_pop;
+  logic       hold_pop;
   snap_beat_t snap_beat;
   logic       snap_busy;
+
+  assign snap_pop = cfg_i.ang_en ? hold_pop : snap_write_pop;
 
   eu_det_snap u_snap (
       .clk_i       (clk_i),
@@ -277,31 +301,82 @@ module eu_det
   );
 
   // ===========================================================================
+  // Angle samples and snapshot holds
+  // ===========================================================================
+
+  logic                held_full;
+  logic                held_valid;
+  logic                held_pop;
+  logic [AxiDataW-1:0] held_data;
+  logic                held_last;
+  logic                hold_busy;
+
+  eu_det_hold u_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .ang_en_i     (cfg_i.ang_en),
+      .snap_en_i    (cfg_i.snap_en),
+      .channels_i   (cfg_i.channels),
+      .loan_i       (loan_i),
+      .rec_valid_i  (queue_push && cfg_i.ang_en),
+      .rec_ready_o  (doppler_ready),
+      .rec_doppler_i(cur_q.doppler),
+      .beat_valid_i (snap_valid),
+      .beat_ready_o (hold_pop),
+      .beat_i       (snap_beat),
+      .smp_valid_o  (smp_valid_o),
+      .smp_ready_i  (smp_ready_i),
+      .smp_o        (smp_o),
+      .full_o       (held_full),
+      .out_valid_o  (held_valid),
+      .out_ready_i  (held_pop),
+      .out_data_o   (held_data),
+      .out_last_o   (held_last),
+      .hold_req_o   (hold_req_o),
+      .hold_rdata_i (hold_rdata_i),
+      .busy_o       (hold_busy)
+  );
+
+  // ===========================================================================
   // Writes
   // ===========================================================================
 
-  // Each record is written as its snapshot, then its 16-byte record. A
-  // snapshot beat that carries a read error is never sent, which stops the
-  // records at the failing one until the flush.
+  // Each record is written as its snapshot, then its record. A snapshot
+  // beat that carries a read error is never sent, which stops the records at
+  // the failing one until the flush. An angle record is written as two beats
+  // once its result is in, the second straight from the result, which is
+  // taken with that beat. Its snapshot comes from the hold, and the next
+  // snapshot follows the record, so acknowledgements keep alternating.
 
   wr_state_e                 wr_state_q;
   logic      [ AxiAddrW-1:0] rec_addr_q;
   logic      [ AxiAddrW-1:0] snap_addr_q;
+  logic      [ AxiAddrW-1:0] rec_step;
   logic      [ WrBeatsW-1:0] snap_beats;
   logic      [ WrBeatsW-1:0] beat_q;
   logic      [ AxiStrbW-1:0] last_strb;
   logic                      snap_last;
+  logic                      snap_ready;
+  logic                      snap_stop;
   logic                      wr_cmd_take;
   logic                      wr_beat_take;
   logic      [OutstandW-1:0] outstanding_q;
   logic      [ AxiDataW-1:0] record;
+  logic      [ AxiDataW-1:0] angle;
 
-  assign snap_beats   = WrBeatsW'((ChanCntW'(3) + cfg_i.channels) >> 2);
-  assign snap_last    = (beat_q == snap_beats - 1'b1);
-  assign wr_cmd_take  = wr_cmd_valid_o && wr_cmd_ready_i;
+  assign snap_beats = WrBeatsW'((ChanCntW'(3) + cfg_i.channels) >> 2);
+  assign snap_last = (beat_q == snap_beats - 1'b1);
+  assign snap_ready = !cfg_i.ang_en || held_full;
+  assign rec_step = cfg_i.ang_en ? AxiAddrW'(RecBytesAng) : AxiAddrW'(RecBytes);
+  assign wr_cmd_take = wr_cmd_valid_o && wr_cmd_ready_i;
   assign wr_beat_take = wr_beat_valid_o && wr_beat_ready_i;
-  assign snap_pop     = (wr_state_q == WrSnapBeat) && wr_beat_take;
-  assign head_pop     = (wr_state_q == WrRecBeat) && wr_beat_take;
+  assign snap_write_pop = (wr_state_q == WrSnapBeat) && wr_beat_take;
+  assign snap_stop = (wr_state_q == WrSnapBeat) && !cfg_i.ang_en && snap_valid && snap_beat.err;
+  assign held_pop = (wr_state_q == WrSnapBeat) && wr_beat_take && cfg_i.ang_en;
+  assign head_pop       = wr_beat_take && ((wr_state_q == WrRecAngle)
+                                        || (wr_state_q == WrRecBeat && !cfg_i.ang_en));
+  assign res_ready_o = (wr_state_q == WrRecAngle) && wr_beat_ready_i;
 
   always_comb begin
     unique case (cfg_i.channels[1:0])
@@ -323,7 +398,11 @@ module eu_det
       unique case (wr_state_q)
         WrIdle: begin
           if (head_valid && !halt_q && 32'(outstanding_q) <= OutstandMax) begin
-            wr_state_q <= cfg_i.snap_en ? WrSnapCmd : WrRecCmd;
+            if (!cfg_i.snap_en) begin
+              wr_state_q <= WrRecCmd;
+            end else if (snap_ready) begin
+              wr_state_q <= WrSnapCmd;
+            end
           end
         end
         WrSnapCmd: begin
@@ -345,6 +424,11 @@ module eu_det
             wr_state_q <= WrRecBeat;
           end
         end
+        WrRecBeat: begin
+          if (wr_beat_take) begin
+            wr_state_q <= cfg_i.ang_en ? WrRecAngle : WrIdle;
+          end
+        end
         default: begin
           if (wr_beat_take) begin
             wr_state_q <= WrIdle;
@@ -359,7 +443,7 @@ module eu_det
       rec_addr_q  <= cfg_i.rec_base;
       snap_addr_q <= cfg_i.snap_base;
     end else if (head_pop) begin
-      rec_addr_q  <= rec_addr_q + AxiAddrW'(RecordBytes);
+      rec_addr_q  <= rec_addr_q + rec_step;
       snap_addr_q <= snap_addr_q + AxiAddrW'(cfg_i.snap_stride);
     end
   end
@@ -379,6 +463,15 @@ module eu_det
     record[3*WordBits+16+:MarginW]  = head.margin;
   end
 
+  // Angle words 4 to 7
+  always_comb begin
+    angle                           = '0;
+    angle[0+:AngColW]               = res_i.az_bin;
+    angle[16+:AngElBinW]            = res_i.el_bin;
+    angle[RecAngValid]              = res_i.valid;
+    angle[WordBits+:AngLqCount*LqW] = res_i.lq;
+  end
+
   always_comb begin
     wr_cmd_valid_o = 1'b0;
     wr_cmd_o       = '0;
@@ -389,9 +482,9 @@ module eu_det
         wr_cmd_o.beats = snap_beats;
       end
       WrRecCmd: begin
-        wr_cmd_valid_o = 1'b1;
+        wr_cmd_valid_o = !cfg_i.ang_en || res_valid_i;
         wr_cmd_o.addr  = rec_addr_q;
-        wr_cmd_o.beats = WrBeatsW'(1);
+        wr_cmd_o.beats = cfg_i.ang_en ? WrBeatsW'(2) : WrBeatsW'(1);
       end
       default: ;
     endcase
@@ -402,14 +495,20 @@ module eu_det
     wr_beat_o       = '0;
     unique case (wr_state_q)
       WrSnapBeat: begin
-        wr_beat_valid_o = snap_valid && !snap_beat.err;
-        wr_beat_o.data  = snap_beat.data;
+        wr_beat_valid_o = cfg_i.ang_en ? held_valid : (snap_valid && !snap_beat.err);
+        wr_beat_o.data  = cfg_i.ang_en ? held_data : snap_beat.data;
         wr_beat_o.strb  = snap_last ? last_strb : '1;
         wr_beat_o.last  = snap_last;
       end
       WrRecBeat: begin
         wr_beat_valid_o = 1'b1;
         wr_beat_o.data  = record;
+        wr_beat_o.strb  = '1;
+        wr_beat_o.last  = !cfg_i.ang_en;
+      end
+      WrRecAngle: begin
+        wr_beat_valid_o = 1'b1;
+        wr_beat_o.data  = angle;
         wr_beat_o.strb  = '1;
         wr_beat_o.last  = 1'b1;
       end
@@ -457,7 +556,7 @@ module eu_det
           rec_count_q <= rec_count_q + 1'b1;
         end
       end
-      if (wr_state_q == WrSnapBeat && snap_valid && snap_beat.err && !flush_i) begin
+      if (snap_stop && !flush_i) begin
         halt_q <= 1'b1;
       end
     end
@@ -470,17 +569,16 @@ module eu_det
   // ===========================================================================
 
   assign finish = active_q && end_seen_q && cur_free && !head_valid && (wr_state_q == WrIdle)
-                && (outstanding_q == '0) && !halt_q;
+                && (outstanding_q == '0) && !halt_q && !hold_busy;
   assign done_o = finish;
-  assign busy_o = active_q || !cur_free || head_valid || (wr_state_q != WrIdle) || snap_busy;
+  assign busy_o = active_q || !cur_free || head_valid || (wr_state_q != WrIdle) || snap_busy
+                || hold_busy;
 
   cfg_t unused_cfg;
-  logic unused_count;
   logic unused_last;
 
-  assign unused_cfg   = cfg_i;
-  assign unused_count = ^queue_count;
-  assign unused_last  = det_i.last ^ snap_beat.last;
+  assign unused_cfg  = cfg_i;
+  assign unused_last = det_i.last ^ snap_beat.last ^ held_last;
 
   // ===========================================================================
   // Assertions
@@ -495,11 +593,45 @@ module eu_det
   `EU_ASSERT(acks_expected, wr_ack_valid_i |-> outstanding_q != '0)
   `EU_ASSERT(outstanding_bounded, 32'(outstanding_q) <= OutstandMax + 2)
   `EU_ASSERT(count_below_index, rec_count_q <= index_q)
-  `EU_ASSERT(snap_beats_whole, snap_pop && snap_last |-> snap_beat.last)
-  `EU_ASSERT(snap_beats_inner, snap_pop && !snap_last |-> !snap_beat.last)
-  `EU_ASSERT(snapshot_only, cmd_valid_o |-> cfg_i.snap_en)
+  `EU_ASSERT(snap_beats_whole, snap_write_pop && !cfg_i.ang_en && snap_last |-> snap_beat.last)
+  `EU_ASSERT(snap_beats_inner, snap_write_pop && !cfg_i.ang_en && !snap_last |-> !snap_beat.last)
+  `EU_ASSERT(held_beats_match, held_pop |-> held_last == snap_last)
+  `EU_ASSERT(gather_only, cmd_valid_o |-> gather_en)
   `EU_ASSERT_STABLE_HS(gather_stable, cmd_valid_o, cmd_ready_i || flush_i, cmd_o)
   `EU_ASSERT_STABLE_HS(wr_cmd_stable, wr_cmd_valid_o, wr_cmd_ready_i || flush_i, wr_cmd_o)
   `EU_ASSERT_STABLE_HS(wr_beat_stable, wr_beat_valid_o, wr_beat_ready_i || flush_i, wr_beat_o)
+
+  // Angle results and write order
+`ifndef SYNTHESIS
+  logic snap_cmd_take;
+  logic rec_cmd_take;
+  logic snap_issued_q;
+
+  assign snap_cmd_take = wr_cmd_take && (wr_state_q == WrSnapCmd);
+  assign rec_cmd_take  = wr_cmd_take && (wr_state_q == WrRecCmd);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_issued_q <= 1'b0;
+    end else if (flush_i || job_start_i) begin
+      snap_issued_q <= 1'b0;
+    end else if (snap_cmd_take) begin
+      snap_issued_q <= 1'b1;
+    end else if (rec_cmd_take) begin
+      snap_issued_q <= 1'b0;
+    end
+  end
+`endif
+
+  `EU_ASSERT_KNOWN(res_valid_known, res_valid_i)
+  `EU_ASSERT_KNOWN(smp_ready_known, smp_ready_i)
+  `EU_ASSERT(angle_idle, !cfg_i.ang_en |-> !smp_valid_o && !res_ready_o)
+  `EU_ASSERT(result_present, res_ready_o |-> res_valid_i)
+  `EU_ASSERT(result_taken_once, res_valid_i && res_ready_o |-> head_pop)
+  `EU_ASSERT(result_held, wr_state_q == WrRecAngle |-> res_valid_i || flush_i)
+  `EU_ASSERT(record_after_result, rec_cmd_take && cfg_i.ang_en |-> res_valid_i)
+  `EU_ASSERT(snapshot_then_record, rec_cmd_take && cfg_i.snap_en |-> snap_issued_q)
+  `EU_ASSERT(record_then_snapshot, snap_cmd_take |-> !snap_issued_q)
+  `EU_ASSERT(snapshot_from_full_hold, snap_cmd_take && cfg_i.ang_en |-> held_full)
 
 endmodule

@@ -18,7 +18,8 @@ module tb_pkdet;
     FaultWrite,
     FaultRow,
     FaultAbort,
-    FaultReset
+    FaultReset,
+    FaultHeldSnap
   } fault_e;
 
   typedef struct {
@@ -40,6 +41,12 @@ module tb_pkdet;
     fault_e      fault;
     int unsigned fault_at;
     int unsigned stall;
+    bit          ang;
+    int unsigned res_min;
+    int unsigned res_max;
+    int unsigned ang_cap;
+    int unsigned ang_stall;
+    int unsigned loan_delay;
   } case_t;
 
   // one expected estimator input
@@ -210,7 +217,7 @@ module tb_pkdet;
   always #1 clk = !clk;
 
   // Cycle watchdog, which bounds every wait of the test
-  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned WatchdogCycles = 4_000_000;
 
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -218,53 +225,63 @@ module tb_pkdet;
     $finish;
   end
 
-  cfg_t                     cfg;
-  logic                     job_start;
-  logic                     start;
-  logic                     flush;
+  cfg_t                                     cfg;
+  logic                                     job_start;
+  logic                                     start;
+  logic                                     flush;
 
-  logic                     row_cmd_valid;
-  logic                     row_cmd_ready;
-  rd_cmd_t                  row_cmd;
-  logic                     row_rsv_valid;
-  logic                     row_rsv_ready;
-  rd_rsv_t                  row_rsv;
-  logic                     row_data_valid;
-  rd_beat_t                 row_data;
+  logic                                     row_cmd_valid;
+  logic                                     row_cmd_ready;
+  rd_cmd_t                                  row_cmd;
+  logic                                     row_rsv_valid;
+  logic                                     row_rsv_ready;
+  rd_rsv_t                                  row_rsv;
+  logic                                     row_data_valid;
+  rd_beat_t                                 row_data;
 
-  logic                     gat_cmd_valid;
-  logic                     gat_cmd_ready;
-  rd_cmd_t                  gat_cmd;
-  logic                     gat_rsv_valid;
-  logic                     gat_rsv_ready;
-  rd_rsv_t                  gat_rsv;
-  logic                     gat_data_valid;
-  rd_beat_t                 gat_data;
+  logic                                     gat_cmd_valid;
+  logic                                     gat_cmd_ready;
+  rd_cmd_t                                  gat_cmd;
+  logic                                     gat_rsv_valid;
+  logic                                     gat_rsv_ready;
+  rd_rsv_t                                  gat_rsv;
+  logic                                     gat_data_valid;
+  rd_beat_t                                 gat_data;
 
-  logic                     cfe_valid;
-  logic                     cfe_ready;
-  cfe_in_t                  cfe;
-  logic                     cand_valid;
-  logic                     cand_ready;
-  cand_t                    cand;
-  logic                     det_valid;
-  logic                     det_ready;
-  det_t                     det;
-  logic                     pk_busy;
+  logic                                     cfe_valid;
+  logic                                     cfe_ready;
+  cfe_in_t                                  cfe;
+  logic                                     cand_valid;
+  logic                                     cand_ready;
+  cand_t                                    cand;
+  logic                                     det_valid;
+  logic                                     det_ready;
+  det_t                                     det;
+  logic                                     pk_busy;
 
-  logic                     wr_cmd_valid;
-  logic                     wr_cmd_ready;
-  wr_cmd_t                  wr_cmd;
-  logic                     wr_beat_valid;
-  logic                     wr_beat_ready;
-  wr_beat_t                 wr_beat;
-  logic                     wr_ack_valid;
-  logic                     wr_ack_err;
-  logic                     done;
-  logic     [RecLimitW-1:0] rec_count;
-  logic     [         31:0] dropped;
-  logic                     overflow;
-  logic                     det_busy;
+  logic                                     wr_cmd_valid;
+  logic                                     wr_cmd_ready;
+  wr_cmd_t                                  wr_cmd;
+  logic                                     wr_beat_valid;
+  logic                                     wr_beat_ready;
+  wr_beat_t                                 wr_beat;
+  logic                                     wr_ack_valid;
+  logic                                     wr_ack_err;
+  logic                                     done;
+  logic      [RecLimitW-1:0]                rec_count;
+  logic      [         31:0]                dropped;
+  logic                                     overflow;
+  logic                                     det_busy;
+
+  logic                                     loan;
+  logic                                     smp_valid;
+  logic                                     smp_ready;
+  ang_smp_t                                 smp;
+  logic                                     res_valid;
+  logic                                     res_ready;
+  ang_res_t                                 res;
+  bank_req_t [HoldBanks-1:0]                hold_req;
+  logic      [HoldBanks-1:0][LoanWordW-1:0] hold_rdata;
 
   eu_pk u_pk (
       .clk_i       (clk),
@@ -299,6 +316,7 @@ module tb_pkdet;
       .job_start_i    (job_start),
       .start_i        (start),
       .flush_i        (flush),
+      .loan_i         (loan),
       .det_valid_i    (det_valid),
       .det_ready_o    (det_ready),
       .det_i          (det),
@@ -310,6 +328,14 @@ module tb_pkdet;
       .rsv_i          (gat_rsv),
       .data_valid_i   (gat_data_valid),
       .data_i         (gat_data),
+      .smp_valid_o    (smp_valid),
+      .smp_ready_i    (smp_ready),
+      .smp_o          (smp),
+      .res_valid_i    (res_valid),
+      .res_ready_o    (res_ready),
+      .res_i          (res),
+      .hold_req_o     (hold_req),
+      .hold_rdata_i   (hold_rdata),
       .wr_cmd_valid_o (wr_cmd_valid),
       .wr_cmd_ready_i (wr_cmd_ready),
       .wr_cmd_o       (wr_cmd),
@@ -356,6 +382,10 @@ module tb_pkdet;
   int unsigned            faults_done;
   int unsigned            cand_stalls;
   int unsigned            jobs_done;
+  int unsigned            ang_jobs;
+  int unsigned            holds_full_jobs;
+  int unsigned            bp_jobs;
+  int unsigned            held_checked;
 
   RdModel                 row_model;
   RdModel                 gat_model;
@@ -495,7 +525,7 @@ module tb_pkdet;
   endfunction
 
   function automatic longint unsigned rec_addr(int unsigned i);
-    return (longint'(cfg.rec_base) + 16 * longint'(i)) & AddrMask;
+    return (longint'(cfg.rec_base) + (tc.ang ? 32 : 16) * longint'(i)) & AddrMask;
   endfunction
 
   task automatic build_expected();
@@ -531,11 +561,13 @@ module tb_pkdet;
         continue;
       if (index < tc.rec_limit) begin
         exp_rec.push_back(exp_det[i]);
-        if (tc.snap) begin
+        if (tc.snap || tc.ang) begin
           exp_gather.push_back(gather_addr(exp_det[i].range_bin, exp_det[i].doppler));
+        end
+        if (tc.snap) begin
           exp_wcmd.push_back('{snap_addr(index), (tc.chan + 3) / 4});
         end
-        exp_wcmd.push_back('{rec_addr(index), 1});
+        exp_wcmd.push_back('{rec_addr(index), tc.ang ? 2 : 1});
       end else begin
         exp_dropped++;
       end
@@ -879,6 +911,9 @@ module tb_pkdet;
         wr_active  = 1'b1;
         wr_cur     = '{longint'(wr_cmd.addr), int'(wr_cmd.beats)};
         wr_beat_no = 0;
+        if (tc.ang && wr_cmd.addr == AxiAddrW'(rec_addr(rec_cmd_time.size()))) begin
+          rec_cmd_time.push_back(now);
+        end
       end
       if (wr_beat_valid && wr_beat_ready && !flush) begin
         if (!wr_active) begin
@@ -899,7 +934,8 @@ module tb_pkdet;
             ack.due   = now + 4 + longint'(delay);
             if (ack.due < last_ack_due) ack.due = last_ack_due;
             last_ack_due = ack.due;
-            ack.err = (tc.fault == FaultWrite) && (wr_cmd_no == tc.fault_at);
+            ack.err = ((tc.fault == FaultWrite) && (wr_cmd_no == tc.fault_at))
+                   || ((tc.fault == FaultHeldSnap) && (wr_cmd_no == 2 * tc.fault_at));
             ack.addr = wr_cur.addr;
             ack_q.push_back(ack);
             wr_cmd_no++;
@@ -924,6 +960,194 @@ module tb_pkdet;
   end
 
   // ===========================================================================
+  // Angle unit stand-in
+  // ===========================================================================
+
+  // Checks every element eu_det sends against the gather of its record, and
+  // returns one known result per record after a random delay, in order. It
+  // takes at most ang_cap records ahead of the results eu_det has taken.
+
+  typedef struct {
+    int unsigned     rec;
+    longint unsigned due;
+  } pending_t;
+
+  int unsigned            ang_rec;
+  int unsigned            ang_chan;
+  int unsigned            res_taken;
+  longint unsigned        last_res_due;
+  pending_t               res_q           [$];
+  longint unsigned        smp_last_time   [$];
+  longint unsigned        rec_cmd_time    [$];
+  ang_res_t               res_log         [$];
+  logic            [31:0] res_salt;
+  int unsigned            samples_checked;
+  int unsigned            results_sent;
+
+  function automatic ang_res_t res_of(int unsigned j);
+    logic [$bits(ang_res_t)-1:0] h;
+    h = $bits(
+        ang_res_t
+    )'({
+      mix({res_salt, j} ^ 64'h1),
+      mix({res_salt, j} ^ 64'h2),
+      mix({res_salt, j} ^ 64'h3),
+      mix({res_salt, j} ^ 64'h4)
+    });
+    return ang_res_t'(h);
+  endfunction
+
+  always @(posedge clk) begin
+    logic            [  RangeW-1:0] range_bin;
+    logic            [DopplerW-1:0] doppler;
+    longint unsigned                addr;
+    logic            [        31:0] want;
+    pending_t                       p;
+    if (!rst_n || flush || !running || !tc.ang) begin
+      ang_rec      = 0;
+      ang_chan     = 0;
+      res_taken    = 0;
+      last_res_due = 0;
+      res_q.delete();
+      smp_ready <= 1'b0;
+      res_valid <= 1'b0;
+      res       <= '0;
+    end else begin
+      if (smp_valid && smp_ready) begin
+        if (ang_rec >= exp_rec.size()) begin
+          fail($sformatf("angle sample beyond the expected records"));
+        end else begin
+          range_bin = exp_rec[ang_rec].range_bin;
+          doppler = exp_rec[ang_rec].doppler;
+          addr = (gather_addr(range_bin, doppler) + longint'(ang_chan) * cfg.dc_chan_stride) &
+              AddrMask;
+          want = dc_value(addr);
+          if (smp.sample != want || int'(smp.chan) != int'(ang_chan) || smp.doppler != doppler
+              || smp.last != (ang_chan == tc.chan - 1)) begin
+            fail($sformatf(
+                 "record %0d element %0d: got %h chan %0d k %0d last %0b, want %h k %0d",
+                 ang_rec,
+                 ang_chan,
+                 smp.sample,
+                 smp.chan,
+                 smp.doppler,
+                 smp.last,
+                 want,
+                 doppler
+                 ));
+          end
+          samples_checked++;
+        end
+        if (ang_chan == tc.chan - 1) begin
+          p.rec = ang_rec;
+          p.due = now + longint'(tc.res_min) + longint'(rand_below(tc.res_max - tc.res_min + 1));
+          if (p.due < last_res_due) p.due = last_res_due;
+          last_res_due = p.due;
+          res_q.push_back(p);
+          smp_last_time.push_back(now);
+          ang_rec++;
+          ang_chan = 0;
+        end else begin
+          ang_chan++;
+        end
+      end
+
+      if (res_valid && res_ready) begin
+        res_log.push_back(res);
+        res_taken++;
+        results_sent++;
+        res_valid <= 1'b0;
+      end else if (!res_valid && res_q.size() > 0 && res_q[0].due <= now) begin
+        p = res_q.pop_front();
+        res_valid <= 1'b1;
+        res       <= res_of(p.rec);
+      end
+      smp_ready <= (ang_rec - res_taken < tc.ang_cap) && coin(100 - tc.ang_stall);
+    end
+  end
+
+  // ===========================================================================
+  // Lent hold banks
+  // ===========================================================================
+
+  // Single-port 256 x 32 banks with one cycle of read latency, and garbage on
+  // the read port in every other cycle. Each bank must be written at
+  // addresses 0 to C-1 in turn, then read back at 0 to C-1 in turn, before
+  // it is written again.
+
+  localparam int unsigned HoldWords = 256;
+
+  logic            [31:0] hold_mem       [HoldBanks] [HoldWords];
+  int unsigned            hold_written   [HoldBanks];
+  int unsigned            hold_read      [HoldBanks];
+  int unsigned            holds_started;
+  int unsigned            holds_released;
+  int unsigned            holds_max;
+  int unsigned            bp_cycles;
+  bit                     loan_on;
+  longint unsigned        loan_at;
+
+  always @(posedge clk) begin
+    int unsigned in_use;
+    bit          all_full;
+    if (!rst_n || flush || !running) begin
+      for (int b = 0; b < HoldBanks; b++) begin
+        hold_written[b] = 0;
+        hold_read[b]    = 0;
+      end
+      holds_started  = 0;
+      holds_released = 0;
+    end
+    for (int b = 0; b < HoldBanks; b++) begin
+      hold_rdata[b] <= mix(now * HoldBanks + longint'(b));
+      if (rst_n && !flush && hold_req[b].req) begin
+        if (!loan) fail($sformatf("hold %0d requested without the loan", b));
+        if (!tc.ang || !tc.snap)
+          fail($sformatf("hold %0d requested without ANG_EN and SNAP_EN", b));
+        if (hold_req[b].we) begin
+          if (hold_written[b] == 0) holds_started++;
+          if (hold_written[b] >= tc.chan) begin
+            fail($sformatf("hold %0d written while it holds a snapshot", b));
+          end else if (int'(hold_req[b].addr) != int'(hold_written[b])) begin
+            fail($sformatf("hold %0d write at %0d, want %0d", b, hold_req[b].addr, hold_written[b]
+                 ));
+          end
+          hold_mem[b][hold_req[b].addr] = hold_req[b].wdata;
+          hold_written[b]++;
+        end else begin
+          if (hold_written[b] != tc.chan) begin
+            fail($sformatf("hold %0d read with %0d of %0d elements", b, hold_written[b], tc.chan));
+          end else if (int'(hold_req[b].addr) != int'(hold_read[b])) begin
+            fail($sformatf("hold %0d read at %0d, want %0d", b, hold_req[b].addr, hold_read[b]));
+          end
+          hold_rdata[b] <= hold_mem[b][hold_req[b].addr];
+          hold_read[b]++;
+          if (hold_read[b] == tc.chan) begin
+            hold_written[b] = 0;
+            hold_read[b]    = 0;
+            holds_released++;
+          end
+        end
+      end
+    end
+
+    // Holds in use, and cycles in which all four hold a snapshot while the
+    // angle unit is ready and a detection is held back
+    if (rst_n && !flush && running && tc.ang && tc.snap) begin
+      in_use   = holds_started - holds_released;
+      all_full = 1'b1;
+      for (int b = 0; b < HoldBanks; b++) begin
+        if (hold_written[b] != tc.chan) all_full = 1'b0;
+      end
+      if (in_use > HoldBanks) fail($sformatf("%0d holds in use", in_use));
+      if (in_use > holds_max) holds_max = in_use;
+      if (all_full && smp_ready && det_valid && !det_ready) bp_cycles++;
+    end
+
+    loan <= rst_n && running && tc.ang && loan_on && now >= loan_at;
+  end
+
+  // ===========================================================================
   // Checks after a job
   // ===========================================================================
 
@@ -935,6 +1159,15 @@ module tb_pkdet;
     for (int unsigned i = 0; i < count && i < exp_rec.size(); i++) begin
       rec = record_of(exp_rec[i]);
       for (int b = 0; b < 16; b++) want[rec_addr(i)+longint'(b)] = rec[8*b+:8];
+      if (tc.ang) begin
+        if (i >= res_log.size()) begin
+          fail($sformatf("record %0d counted before its angle result was taken", i));
+        end else begin
+          if (res_log[i] != res_of(i)) fail($sformatf("result %0d taken out of order", i));
+          rec = angle_words(res_log[i]);
+          for (int b = 0; b < 16; b++) want[rec_addr(i)+16+longint'(b)] = rec[8*b+:8];
+        end
+      end
       if (tc.snap) begin
         for (int unsigned c = 0; c < tc.chan; c++) begin
           addr = (gather_addr(exp_rec[i].range_bin, exp_rec[i].doppler) +
@@ -965,6 +1198,17 @@ module tb_pkdet;
       end
     end
   endtask
+
+  // Record words 4 to 7
+  function automatic logic [127:0] angle_words(ang_res_t r);
+    logic [127:0] w;
+    w        = '0;
+    w[6:0]   = r.az_bin;
+    w[20:16] = r.el_bin;
+    w[31]    = r.valid;
+    for (int n = 0; n < AngLqCount; n++) w[32+16*n+:16] = r.lq[n];
+    return w;
+  endfunction
 
   function automatic int unsigned acked_prefix();
     int unsigned n;
@@ -1013,6 +1257,7 @@ module tb_pkdet;
     cfg.rec_base        = 40'h20_0000_0000 + AxiAddrW'(16 * rand_below(4096));
     cfg.snap_base       = 40'h30_0000_0000 + AxiAddrW'(16 * rand_below(4096));
     cfg.snap_stride     = ((4 * tc.chan + 15) / 16) * 16 + 16 * ($urandom % 2);
+    cfg.ang_en          = tc.ang;
 
     for (int unsigned k = 0; k < dsize; k++) begin
       for (int unsigned r = 0; r < tc.range_count; r++) begin
@@ -1038,6 +1283,12 @@ module tb_pkdet;
     wr_cmd_no  = 0;
     fault_seen = 1'b0;
     done_count = 0;
+    smp_last_time.delete();
+    rec_cmd_time.delete();
+    res_log.delete();
+    holds_max = 0;
+    bp_cycles = 0;
+    if (tc.ang) res_salt = $urandom;
   endtask
 
   always @(posedge clk) begin
@@ -1062,6 +1313,8 @@ module tb_pkdet;
     @(posedge clk);
     job_start <= 1'b0;
     repeat (2) @(posedge clk);
+    loan_on = 1'b1;
+    loan_at = now + longint'(tc.loan_delay);
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
@@ -1089,9 +1342,13 @@ module tb_pkdet;
       rst_n <= 1'b0;
       repeat (3) @(posedge clk);
       if (pk_busy || det_busy || row_cmd_valid || gat_cmd_valid || wr_cmd_valid
-          || wr_beat_valid || det_valid || cfe_valid) begin
+          || wr_beat_valid || det_valid || cfe_valid || smp_valid || res_ready) begin
         fail($sformatf("%s: outputs active in reset", name));
       end
+      for (int b = 0; b < HoldBanks; b++) begin
+        if (hold_req[b].req) fail($sformatf("%s: hold %0d requested in reset", name, b));
+      end
+      loan_on = 1'b0;
       running <= 1'b0;
       rst_n   <= 1'b1;
       faults_done++;
@@ -1119,7 +1376,9 @@ module tb_pkdet;
              ));
       end
       check_records(int'(rec_count), 1'b0);
+      if (tc.fault == FaultHeldSnap) check_held(name);
       faults_done++;
+      loan_on = 1'b0;
       running <= 1'b0;
       @(posedge clk);
       $display("case %-12s fault %0d handled, %0d of %0d records counted", name, tc.fault,
@@ -1163,11 +1422,58 @@ module tb_pkdet;
            ));
     end
     check_records(exp_rec.size(), 1'b1);
+    if (tc.ang) check_angle(name);
     jobs_done++;
+    loan_on = 1'b0;
     running <= 1'b0;
     @(posedge clk);
     $display("case %-12s %0d cycles, %0d detections, %0d records, %0d dropped", name, now - t0,
              exp_det.size() - 1, exp_rec.size(), exp_dropped);
+  endtask
+
+  // Every record went through the angle unit and, with snapshots, through
+  // one hold
+  task automatic check_angle(input string name);
+    if (ang_rec != exp_rec.size() || res_log.size() != exp_rec.size() || res_q.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d records sampled, %0d results taken, %0d left, want %0d",
+           name,
+           ang_rec,
+           res_log.size(),
+           res_q.size(),
+           exp_rec.size()
+           ));
+    end
+    if (tc.snap && holds_released != exp_rec.size()) begin
+      fail($sformatf("%s: %0d holds read back, want %0d", name, holds_released, exp_rec.size()));
+    end
+    if (!tc.snap && holds_started != 0) begin
+      fail($sformatf("%s: holds used without snapshots", name));
+    end
+    ang_jobs++;
+    if (holds_max == HoldBanks) holds_full_jobs++;
+    if (bp_cycles > 0) bp_jobs++;
+    $display("case %-12s angle: %0d holds at most, %0d cycles held back with all holds full", name,
+             holds_max, bp_cycles);
+  endtask
+
+  // An error on snapshot j, written after record j-1 that waited for its
+  // angle while snapshot j was already gathered, leaves REC_COUNT at j
+  task automatic check_held(input string name);
+    int unsigned j;
+    j = tc.fault_at;
+    if (rec_count != RecLimitW'(j)) begin
+      fail($sformatf(
+           "%s: record count %0d after the snapshot %0d error, want %0d", name, rec_count, j, j));
+    end
+    if (smp_last_time.size() <= j || rec_cmd_time.size() < j) begin
+      fail($sformatf("%s: snapshot %0d never gathered or record %0d never issued", name, j, j - 1));
+    end else if (smp_last_time[j] >= rec_cmd_time[j-1]) begin
+      fail($sformatf("%s: record %0d did not wait for its angle behind snapshot %0d", name, j - 1, j
+           ));
+    end else begin
+      held_checked++;
+    end
   endtask
 
   function automatic case_t base_case();
@@ -1190,6 +1496,25 @@ module tb_pkdet;
     c.fault       = FaultNone;
     c.fault_at    = 0;
     c.stall       = 30;
+    c.ang         = 1'b0;
+    c.res_min     = 0;
+    c.res_max     = 0;
+    c.ang_cap     = 3;
+    c.ang_stall   = 0;
+    c.loan_delay  = 0;
+    return c;
+  endfunction
+
+  function automatic case_t angle_case();
+    case_t c;
+    c           = random_case();
+    c.ang       = 1'b1;
+    c.res_min   = $urandom % 200;
+    c.res_max   = c.res_min + $urandom % 1500;
+    c.ang_cap   = 2 + $urandom % 6;
+    c.ang_stall = $urandom % 70;
+    c.chan      = coin(20) ? 1 + $urandom % 256 : 1 + $urandom % 24;
+    c.rec_limit = coin(50) ? $urandom % 40 : 60;
     return c;
   endfunction
 
@@ -1232,6 +1557,14 @@ module tb_pkdet;
     faults_done     = 0;
     cand_stalls     = 0;
     jobs_done       = 0;
+    ang_jobs        = 0;
+    holds_full_jobs = 0;
+    bp_jobs         = 0;
+    held_checked    = 0;
+    samples_checked = 0;
+    results_sent    = 0;
+    loan_on         = 1'b0;
+    loan_at         = 0;
     row_model       = new();
     gat_model       = new();
     row_model.reset_job();
@@ -1328,13 +1661,149 @@ module tb_pkdet;
       run_case($sformatf("after-%0d", i));
     end
 
+    // Angle jobs: records held for their result, snapshot holds, the loan
+    tc         = base_case();
+    tc.ang     = 1'b1;
+    tc.res_max = 300;
+    run_case("ang-snap");
+
+    tc           = base_case();
+    tc.ang       = 1'b1;
+    tc.snap      = 1'b0;
+    tc.chan      = 13;
+    tc.res_min   = 100;
+    tc.res_max   = 900;
+    tc.ang_stall = 40;
+    run_case("ang-only");
+
+    tc           = base_case();
+    tc.ang       = 1'b1;
+    tc.chan      = 203;
+    tc.level     = 7;
+    tc.pct       = 0;
+    tc.stall     = 10;
+    tc.res_max   = 500;
+    tc.ang_stall = 20;
+    run_case("ang-wide");
+
+    tc           = base_case();
+    tc.ang       = 1'b1;
+    tc.chan      = 256;
+    tc.level     = 7;
+    tc.pct       = 0;
+    tc.rec_limit = 12;
+    tc.res_max   = 800;
+    tc.ang_cap   = 8;
+    run_case("ang-256");
+
+    // All four holds full behind a record that waits for its angle
+    tc           = base_case();
+    tc.ang       = 1'b1;
+    tc.chan      = 9;
+    tc.stall     = 0;
+    tc.rec_limit = 16;
+    tc.res_min   = 2500;
+    tc.res_max   = 3000;
+    tc.ang_cap   = 8;
+    run_case("ang-holds");
+    if (holds_max != HoldBanks || bp_cycles == 0) begin
+      fail($sformatf("ang-holds: %0d holds at most, %0d cycles held back", holds_max, bp_cycles));
+    end
+
+    // Wide snapshots, so the next gather arrives while the oldest hold is
+    // still being written out
+    tc           = base_case();
+    tc.ang       = 1'b1;
+    tc.chan      = 160;
+    tc.stall     = 0;
+    tc.rec_limit = 14;
+    tc.res_min   = 2500;
+    tc.res_max   = 3000;
+    tc.ang_cap   = 8;
+    run_case("ang-holds-wide");
+    if (holds_max != HoldBanks || bp_cycles == 0) begin
+      fail($sformatf("ang-holds-wide: %0d holds at most, %0d cycles held back", holds_max, bp_cycles
+           ));
+    end
+
+    // Loan granted late
+    tc            = base_case();
+    tc.ang        = 1'b1;
+    tc.res_max    = 200;
+    tc.loan_delay = 700;
+    run_case("ang-loan");
+
+    tc             = base_case();
+    tc.ang         = 1'b1;
+    tc.log2d       = 6;
+    tc.range_start = 700;
+    tc.range_count = 37;
+    tc.rep_start   = 702;
+    tc.rep_count   = 30;
+    tc.p           = 8;
+    tc.g           = 2;
+    tc.edge_one    = 1'b1;
+    tc.peak        = 1'b0;
+    tc.rec_limit   = 23;
+    tc.chan        = 8;
+    tc.res_max     = 400;
+    run_case("ang-limit");
+
+    // Error on the snapshot that follows a record held for its angle
+    for (int i = 0; i < 3; i++) begin
+      tc           = base_case();
+      tc.ang       = 1'b1;
+      tc.chan      = 1 + $urandom % 30;
+      tc.rec_limit = 100000;
+      tc.res_min   = 2000;
+      tc.res_max   = 2500;
+      tc.ang_cap   = 8;
+      tc.fault     = FaultHeldSnap;
+      tc.fault_at  = 1 + i * 2;
+      run_case($sformatf("ang-held-%0d", i));
+    end
+
+    for (int i = 0; i < 8; i++) begin
+      tc = angle_case();
+      run_case($sformatf("ang-random-%0d", i));
+    end
+
+    for (int i = 0; i < 8; i++) begin
+      c = angle_case();
+      c.rec_limit = 100000;
+      c.rep_start = c.range_start;
+      c.rep_count = c.range_count;
+      c.power_max = 3;
+      c.level = 3;
+      c.res_max = c.res_min + $urandom % 300;
+      c.fault = fault_e'(1 + i % 5);
+      c.fault_at    = (c.fault == FaultRow) ? $urandom % 20
+                    : (c.fault == FaultAbort || c.fault == FaultReset) ? 200 + $urandom % 3000
+                    : 1 + $urandom % 12;
+      tc = c;
+      run_case($sformatf("ang-fault-%0d", i));
+      tc = angle_case();
+      run_case($sformatf("ang-after-%0d", i));
+    end
+
+    // Release 1.0 job after the angle jobs
+    tc = random_case();
+    run_case("plain-after");
+
     $display(
         "%0d jobs, %0d faults, %0d cells, %0d detections, %0d records, %0d peaks rejected, %0d candidate stalls",
         jobs_done, faults_done, cells_checked, dets_checked, records_checked, peaks_rejected,
         cand_stalls);
+    $display(
+        "%0d angle jobs, %0d samples, %0d results, holds full in %0d, held back in %0d, %0d held",
+        ang_jobs, samples_checked, results_sent, holds_full_jobs, bp_jobs, held_checked);
     if (jobs_done < 30 || faults_done < 12 || records_checked < 500 || peaks_rejected < 100
         || cand_stalls == 0) begin
       fail($sformatf("too little was checked"));
+    end
+    if (ang_jobs < 20 || samples_checked < 5000 || holds_full_jobs == 0 || bp_jobs == 0
+        || held_checked != 3) begin
+      fail($sformatf("too little of the angle path was checked"));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
