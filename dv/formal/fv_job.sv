@@ -37,7 +37,9 @@ module fv_job
     input logic [         31:0] dropped_i,
     input logic                 overflow_i,
     input logic                 fft_in_fire_i,
-    input logic                 dcfar_stall_i
+    input logic                 dcfar_stall_i,
+    input logic                 ang_busy_i,
+    input logic [  SatCntW-1:0] ang_sat_i
 );
 
   // Cycles a request may wait before the environment must answer it
@@ -82,6 +84,8 @@ module fv_job
   logic                rng_start;
   logic                range_pass;
   logic                flush;
+  logic                loan;
+  logic                ang_start;
 
   eu_job u_dut (
       .clk_i            (clk_i),
@@ -136,7 +140,11 @@ module fv_job
       .dropped_i        (dropped_i),
       .overflow_i       (overflow_i),
       .fft_in_fire_i    (fft_in_fire_i),
-      .dcfar_stall_i    (dcfar_stall_i)
+      .dcfar_stall_i    (dcfar_stall_i),
+      .loan_o           (loan),
+      .ang_start_o      (ang_start),
+      .ang_busy_i       (ang_busy_i),
+      .ang_sat_i        (ang_sat_i)
   );
 
   // ===========================================================================
@@ -146,7 +154,7 @@ module fv_job
   // beats_left: descriptor beats still to come; report_owed: an error beat
   // of the fetch not yet reported; job: between job_start and the completion
   // command; cpl_beats, cpl_owed: completion beats taken, response owed
-  logic [2:0] beats_left_q;
+  logic [3:0] beats_left_q;
   logic       report_owed_q;
   logic       job_q;
   logic [1:0] cpl_beats_q;
@@ -179,7 +187,8 @@ module fv_job
       fetch_q       <= 1'b0;
     end else begin
       if (desc_take) begin
-        beats_left_q <= 3'(DescCfgBeats);
+        beats_left_q <= (desc_cmd.run_elems == RunElemW'(DescLargeWords)) ? 4'(DescLargeBeats)
+                                                                          : 4'(DescCfgBeats);
         fetch_q      <= 1'b1;
       end else if (desc_data_valid_i) begin
         beats_left_q <= beats_left_q - 1'b1;
@@ -226,7 +235,7 @@ module fv_job
   always_comb begin
     if (desc_data_valid_i) begin
       assume (beats_left_q != '0);
-      assume (desc_data_i.last == (beats_left_q == 3'd1));
+      assume (desc_data_i.last == (beats_left_q == 4'd1));
       assume (desc_data_i.mask == '1);
     end
     if (desc_rsv_valid_i) begin
@@ -256,6 +265,9 @@ module fv_job
     if (rng_done_i) begin
       assume (rng_q);
     end
+    if (ang_busy_i) begin
+      assume (loan);
+    end
   end
 
   // ===========================================================================
@@ -263,7 +275,7 @@ module fv_job
   // ===========================================================================
 
   // A request waiting WaitLimit cycles is answered in the next
-  localparam int unsigned Waits = 13;
+  localparam int unsigned Waits = 15;
 
   logic [Waits-1:0] waiting;
   logic [WaitW-1:0] wait_q[Waits];
@@ -278,6 +290,8 @@ module fv_job
     !units_idle_i,
     !rd_idle_i,
     !wr_idle_i,
+    ang_busy_i,
+    !(rd_idle_i && wr_idle_i && !ang_busy_i),
     !(rd_idle_i && wr_idle_i),
     cpl_cmd_valid && !cpl_cmd_ready_i,
     cpl_beat_valid && !cpl_beat_ready_i,

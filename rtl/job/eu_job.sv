@@ -64,9 +64,15 @@ module eu_job
   input  logic rd_idle_i,
   input  logic wr_idle_i,
 
+  // Angle estimation and the accumulator banks it borrows
+  output logic loan_o,
+  output logic ang_start_o,
+  input  logic ang_busy_i,
+
   // Job results and events
   input logic [  SatCntW-1:0] fft_sat_i,
   input logic [  SatCntW-1:0] nci_sat_i,
+  input logic [  SatCntW-1:0] ang_sat_i,
   input logic [RecLimitW-1:0] rec_count_i,
   input logic [         31:0] dropped_i,
   input logic                 overflow_i,
@@ -76,7 +82,11 @@ module eu_job
 
   localparam int unsigned RingAlignW = 7;
   localparam int unsigned DescBits = DescCfgWords * 32;
-  localparam int unsigned DescElems = DescCfgWords;
+  localparam int unsigned StatusBits = (DwAng - DescCfgWords) * 32;
+  localparam int unsigned AngBeat = DwAng / BeatElems;
+  localparam int unsigned FetchBeatW = $clog2(DescLargeBeats + 1);
+  localparam int unsigned GridCellsW = AngRowsW + (1 << AngALog2W) - 1;
+  localparam int unsigned ElSizeW = (1 << AngELog2W) + 1;
   localparam int unsigned ErrClientW = $bits(rd_err_i.client);
   localparam int unsigned CplBeatW = $clog2(StatusBeats);
 
@@ -122,6 +132,7 @@ module eu_job
   logic   [ IrqBits-1:0] irq_set;
   logic   [AxiAddrW-1:0] ring_base;
   logic   [RingIdxW-1:0] cons_idx;
+  logic                  desc_large;
 
   assign busy = (state_q != StIdle);
   assign fetching = (state_q == StFetchCmd) || (state_q == StFetchData);
@@ -152,6 +163,7 @@ module eu_job
     .abort_o       (abort_req),
     .ring_base_o   (ring_base),
     .cons_idx_o    (cons_idx),
+    .desc_large_o  (desc_large),
     .pending_o     (pending),
     .fetch_start_i (fetch_start),
     .advance_i     (advance),
@@ -174,15 +186,19 @@ module eu_job
   // ===========================================================================
 
   // Registered at fetch start to keep the add off the read engine's command
-  // path. The ring registers and CONS_IDX cannot change before the completion.
+  // path. The ring registers, DESC_SIZE and CONS_IDX cannot change before the
+  // completion. The address counts 128-byte slots.
 
   logic [AxiAddrW-1:RingAlignW] desc_addr_q;
+  logic [AxiAddrW-1:RingAlignW] desc_slot;
+
+  assign desc_slot = (AxiAddrW - RingAlignW)'(cons_idx) << desc_large;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_addr_q <= '0;
     end else if (fetch_start) begin
-      desc_addr_q <= ring_base[AxiAddrW-1:RingAlignW] + (AxiAddrW - RingAlignW)'(cons_idx);
+      desc_addr_q <= ring_base[AxiAddrW-1:RingAlignW] + desc_slot;
     end
   end
 
@@ -193,7 +209,7 @@ module eu_job
   always_comb begin
     desc_cmd_o           = '0;
     desc_cmd_o.addr      = {desc_addr_q, RingAlignW'(0)};
-    desc_cmd_o.run_elems = RunElemW'(DescElems);
+    desc_cmd_o.run_elems = desc_large ? RunElemW'(DescLargeWords) : RunElemW'(DescCfgWords);
     desc_cmd_o.runs1     = 10'd1;
     desc_cmd_o.runs2     = ChanCntW'(1);
   end
@@ -201,33 +217,46 @@ module eu_job
   assign desc_cmd_valid_o = (state_q == StFetchCmd);
   assign desc_rsv_ready_o = fetching;
 
-  // Beats shift in from the top, so beat 0 ends in the low 128 bits
-  desc_raw_t desc_q;
-
-  always_ff @(posedge clk_i) begin
-    if (desc_data_valid_i) begin
-      desc_q <= {desc_data_i.data, desc_q[DescBits-1:AxiDataW]};
-    end
-  end
-
-  assign cfg_o = decode_desc(desc_q);
-
   // The last beat and, after an error beat, its error report end the fetch
-  logic last_seen_q;
-  logic beat_err_q;
+  logic                  last_seen_q;
+  logic                  beat_err_q;
+  logic [FetchBeatW-1:0] fetch_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_seen_q <= 1'b0;
-      beat_err_q  <= 1'b0;
+      last_seen_q  <= 1'b0;
+      beat_err_q   <= 1'b0;
+      fetch_beat_q <= '0;
     end else if (fetch_start) begin
-      last_seen_q <= 1'b0;
-      beat_err_q  <= 1'b0;
+      last_seen_q  <= 1'b0;
+      beat_err_q   <= 1'b0;
+      fetch_beat_q <= '0;
     end else if (desc_data_valid_i) begin
-      last_seen_q <= last_seen_q || desc_data_i.last;
-      beat_err_q  <= beat_err_q || desc_data_i.err;
+      last_seen_q  <= last_seen_q || desc_data_i.last;
+      beat_err_q   <= beat_err_q || desc_data_i.err;
+      fetch_beat_q <= fetch_beat_q + 1'b1;
     end
   end
+
+  // Beats 6 and 7 of a nine-beat fetch hold status words and are not kept
+  logic [DescBits-1:0] desc_q;
+  logic [AxiDataW-1:0] desc_ang_q;
+  logic [AxiDataW-1:0] desc_ang;
+
+  always_ff @(posedge clk_i) begin
+    for (int beat = 0; beat < DescCfgBeats; beat++) begin
+      if (desc_data_valid_i && (fetch_beat_q == FetchBeatW'(beat))) begin
+        desc_q[beat*AxiDataW+:AxiDataW] <= desc_data_i.data;
+      end
+    end
+    if (desc_data_valid_i && (fetch_beat_q == FetchBeatW'(AngBeat))) begin
+      desc_ang_q <= desc_data_i.data;
+    end
+  end
+
+  // A 128-byte ring reads words 32 to 35 as zero
+  assign desc_ang = desc_large ? desc_ang_q : '0;
+  assign cfg_o    = decode_desc({desc_ang, StatusBits'(0), desc_q});
 
   // ===========================================================================
   // Validation
@@ -270,6 +299,8 @@ module eu_job
   logic                channels_ok;
   logic                range_ok;
   logic                report_ok;
+  logic                ang_grid_ok;
+  logic                ang_aligned;
 
   assign doppler_sel = cfg_o.pass[0];
   assign range_sel = cfg_o.pass[1];
@@ -289,6 +320,20 @@ module eu_job
                 && (cfg_o.pm_base[3:0] == '0) && (cfg_o.pm_row_stride[3:0] == '0)
                 && (cfg_o.rec_base[3:0] == '0) && (cfg_o.snap_base[3:0] == '0)
                 && (cfg_o.snap_stride[3:0] == '0) && (cfg_o.win_base[3:0] == '0);
+
+  // Angle grid: ROWS x A within 512 cells, E at least ROWS unless E = 1. The
+  // A_LOG2 field cannot exceed its maximum of 7.
+  logic [GridCellsW-1:0] grid_cells;
+  logic [   ElSizeW-1:0] el_size;
+
+  assign grid_cells  = GridCellsW'(cfg_o.rows) << cfg_o.a_log2;
+  assign el_size     = ElSizeW'(1) << cfg_o.e_log2;
+  assign ang_grid_ok = (cfg_o.a_log2 >= AngALog2W'(AngALog2Min))
+                    && (cfg_o.rows != '0) && (cfg_o.rows <= AngRowsW'(AngRowsMax))
+                    && (grid_cells <= GridCellsW'(AngGridMax))
+                    && (cfg_o.e_log2 <= AngELog2W'(AngELog2Max))
+                    && ((cfg_o.e_log2 == '0) || (el_size >= ElSizeW'(cfg_o.rows)));
+  assign ang_aligned = (cfg_o.tbl_base[3:0] == '0);
 
   // Per-pass parameter checks
   logic      dop_params_ok;
@@ -348,6 +393,14 @@ module eu_job
       rule = RULE_R_RANK;
     end else if (range_sel && !rng_edge_rank_ok) begin
       rule = RULE_EDGE_RANK;
+    end else if (cfg_o.ang_en && !desc_large) begin
+      rule = RULE_ANG_SIZE;
+    end else if (cfg_o.ang_en && !range_sel) begin
+      rule = RULE_ANG_PASS;
+    end else if (cfg_o.ang_en && !ang_grid_ok) begin
+      rule = RULE_ANG_GRID;
+    end else if (cfg_o.ang_en && !ang_aligned) begin
+      rule = RULE_ANG_ALIGN;
     end else begin
       rule = RULE_NONE;
     end
@@ -523,10 +576,12 @@ module eu_job
           state_d = StRangeDrain;
         end
       end
+      // The angle unit can still hold its table read or a result when eu_det
+      // is done, and the banks it borrows are returned only once it is idle.
       StRangeDrain: begin
         if (stop_job) begin
           state_d = StFlush;
-        end else if (rd_idle_i && wr_idle_i) begin
+        end else if (rd_idle_i && wr_idle_i && !ang_busy_i) begin
           state_d = StCplCmd;
         end
       end
@@ -563,6 +618,9 @@ module eu_job
   logic rng_start_q;
   logic range_pass_q;
   logic flush_q;
+  logic loan_q;
+  logic ang_start_q;
+  logic in_range;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -574,18 +632,26 @@ module eu_job
       range_pass_q  <= 1'b0;
       flush_q       <= 1'b0;
       flush_first_q <= 1'b0;
+      loan_q        <= 1'b0;
+      ang_start_q   <= 1'b0;
     end else begin
       state_q <= state_d;
       job_start_q <= (state_q != StStart) && (state_d == StStart);
       win_start_q <= (state_q != StWindow) && (state_d == StWindow);
       dop_start_q <= (state_q != StDoppler) && (state_d == StDoppler);
       rng_start_q <= (state_q != StRange) && (state_d == StRange);
-      range_pass_q  <= (state_d inside {StRange, StRangeDrain})
-                    || ((state_d == StFlush) && range_pass_q);
+      range_pass_q <= in_range;
       flush_q <= (state_d == StFlush);
       flush_first_q <= (state_q != StFlush) && (state_d == StFlush);
+      loan_q <= in_range && cfg_o.ang_en;
+      ang_start_q <= (state_q != StRange) && (state_d == StRange) && cfg_o.ang_en;
     end
   end
+
+  // The range pass, and with ANG_EN the loan, lasts through a flush that
+  // starts in it, until every unit is idle
+  assign in_range = (state_d inside {StRange, StRangeDrain})
+                 || ((state_d == StFlush) && range_pass_q);
 
   assign job_start_o  = job_start_q;
   assign win_start_o  = win_start_q;
@@ -593,6 +659,8 @@ module eu_job
   assign rng_start_o  = rng_start_q;
   assign range_pass_o = range_pass_q;
   assign flush_o      = flush_q;
+  assign loan_o       = loan_q;
+  assign ang_start_o  = ang_start_q;
 
   // ===========================================================================
   // Completion write
@@ -621,12 +689,14 @@ module eu_job
   logic [31:0] count_dropped;
   logic [31:0] count_fft_sat;
   logic [31:0] count_nci_sat;
+  logic [31:0] count_ang_sat;
   logic        count_overflow;
 
   assign count_rec      = job_ran_q ? 32'(rec_count_i) : '0;
   assign count_dropped  = job_ran_q ? dropped_i : '0;
   assign count_fft_sat  = job_ran_q ? 32'(fft_sat_i) : '0;
   assign count_nci_sat  = job_ran_q ? 32'(nci_sat_i) : '0;
+  assign count_ang_sat  = (job_ran_q && cfg_o.ang_en) ? 32'(ang_sat_i) : '0;
   assign count_overflow = job_ran_q && overflow_i;
 
   always_comb begin
@@ -644,7 +714,7 @@ module eu_job
     cpl_word[6][7:0]            = err_addr_q[AxiAddrW-1:32];
     cpl_word[6][CplWriteBit]    = err_write_q;
     cpl_word[6][CplRespLsb+:2]  = err_resp_q;
-    cpl_word[7]                 = '0;
+    cpl_word[7]                 = count_ang_sat;
   end
 
   assign cpl_beat_valid_o = (state_q == StCplData);
@@ -697,27 +767,25 @@ module eu_job
   `EU_ASSERT(a_range_pass_in_job, range_pass_o |-> running)
   `EU_ASSERT(a_one_pulse, $onehot0({job_start_o, win_start_o, dop_start_o, rng_start_o}))
 
-`ifndef SYNTHESIS
-  localparam int unsigned FetchBeatW = 3;
+  // Loan of the accumulator banks
+  `EU_ASSERT(a_loan_in_range, loan_o |-> range_pass_o && cfg_o.ang_en)
+  `EU_ASSERT(a_ang_start_in_loan, ang_start_o |-> rng_start_o && loan_o)
+  `EU_ASSERT(a_ang_busy_in_loan, ang_busy_i |-> loan_o)
+  `EU_ASSERT(a_loan_ends_idle, $fell(loan_o) |-> !ang_busy_i && $past(!ang_busy_i))
+  `EU_ASSERT(a_loan_ends_drained, $fell(loan_o) |-> $past(rd_idle_i && wr_idle_i))
 
+`ifndef SYNTHESIS
   // Completions owed: one per fetched descriptor, none other
-  logic                  cpl_owed_q;
-  logic [FetchBeatW-1:0] fetch_beats_q;
+  logic cpl_owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_owed_q    <= 1'b0;
-      fetch_beats_q <= '0;
+      cpl_owed_q <= 1'b0;
     end else begin
       if (desc_cmd_valid_o && desc_cmd_ready_i) begin
         cpl_owed_q <= 1'b1;
       end else if (advance) begin
         cpl_owed_q <= 1'b0;
-      end
-      if (fetch_start) begin
-        fetch_beats_q <= '0;
-      end else if (desc_data_valid_i) begin
-        fetch_beats_q <= fetch_beats_q + 1'b1;
       end
     end
   end
@@ -725,9 +793,9 @@ module eu_job
   `EU_ASSERT(a_fetch_owes_none, (desc_cmd_valid_o && desc_cmd_ready_i) |-> !cpl_owed_q)
   `EU_ASSERT(a_cpl_owed, (cpl_cmd_valid_o && cpl_cmd_ready_i) |-> cpl_owed_q)
   `EU_ASSERT(a_advance_owed, advance |-> cpl_owed_q)
-  `EU_ASSERT(
-    a_fetch_six_beats,
-    (desc_data_valid_i && desc_data_i.last) |-> (fetch_beats_q == FetchBeatW'(DescCfgBeats - 1)))
+  `EU_ASSERT(a_fetch_beats,
+             (desc_data_valid_i && desc_data_i.last) |-> (fetch_beat_q == (desc_large ?
+             FetchBeatW'(DescLargeBeats - 1) : FetchBeatW'(DescCfgBeats - 1))))
 `endif
 
   `EU_ASSERT_KNOWN(a_state_known, state_q)

@@ -28,6 +28,7 @@ module eu_job_regs
   output logic                abort_o,
   output logic [AxiAddrW-1:0] ring_base_o,
   output logic [RingIdxW-1:0] cons_idx_o,
+  output logic                desc_large_o,
   output logic                pending_o,
   input  logic                fetch_start_i,
   input  logic                advance_i,
@@ -92,6 +93,7 @@ module eu_job_regs
   logic      [        RingSizeW-1:0] ring_size_q;
   logic      [         RingIdxW-1:0] prod_q;
   logic      [         RingIdxW-1:0] cons_q;
+  logic                              desc_large_q;
   logic      [          IrqBits-1:0] irq_status_q;
   logic      [          IrqBits-1:0] irq_enable_q;
   logic                              irq_q;
@@ -117,6 +119,7 @@ module eu_job_regs
   logic                              write_base_hi;
   logic                              write_size;
   logic                              write_prod;
+  logic                              write_desc_size;
   logic                              write_irq_status;
   logic                              write_irq_enable;
   logic                              size_legal;
@@ -136,6 +139,11 @@ module eu_job_regs
   assign prod_legal       = (pwdata_i < ApbDataW'(ring_size_q));
   assign write_prod       = write_en && (paddr_i == RegProdIdx) && prod_legal;
 
+  // Any value but the two descriptor sizes is ignored, and the indices are kept
+  assign write_desc_size  = write_en && (paddr_i == RegDescSize) && !ring_locked
+                         && ((pwdata_i == ApbDataW'(DescBytes))
+                          || (pwdata_i == ApbDataW'(DescBytesLarge)));
+
   // ===========================================================================
   // Control and ring
   // ===========================================================================
@@ -146,11 +154,12 @@ module eu_job_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q    <= 1'b0;
-      ring_base_q <= '0;
-      ring_size_q <= '0;
-      prod_q      <= '0;
-      cons_q      <= '0;
+      enable_q     <= 1'b0;
+      ring_base_q  <= '0;
+      ring_size_q  <= '0;
+      prod_q       <= '0;
+      cons_q       <= '0;
+      desc_large_q <= 1'b0;
     end else begin
       if (write_ctrl) begin
         enable_q <= pwdata_i[CtrlEnableBit];
@@ -161,6 +170,9 @@ module eu_job_regs
       end
       if (write_base_hi) begin
         ring_base_q[AxiAddrW-1:32] <= pwdata_i[AxiAddrW-33:0];
+      end
+      if (write_desc_size) begin
+        desc_large_q <= (pwdata_i == ApbDataW'(DescBytesLarge));
       end
 
       if (write_size) begin
@@ -178,11 +190,12 @@ module eu_job_regs
     end
   end
 
-  assign enable_o    = enable_q;
-  assign abort_o     = write_ctrl && pwdata_i[CtrlAbortBit];
-  assign ring_base_o = {ring_base_q, RingAlignW'(0)};
-  assign cons_idx_o  = cons_q;
-  assign pending_o   = (prod_q != cons_q);
+  assign enable_o     = enable_q;
+  assign abort_o      = write_ctrl && pwdata_i[CtrlAbortBit];
+  assign ring_base_o  = {ring_base_q, RingAlignW'(0)};
+  assign cons_idx_o   = cons_q;
+  assign desc_large_o = desc_large_q;
+  assign pending_o    = (prod_q != cons_q);
 
   // ===========================================================================
   // Interrupts
@@ -301,8 +314,11 @@ module eu_job_regs
   // Read data and the error flag are registered in the setup phase and
   // presented in the access phase. They read 0 outside an access.
 
-  logic [ApbDataW-1:0] read_data;
-  logic                mapped;
+  logic [ ApbDataW-1:0] read_data;
+  logic                 mapped;
+  logic [DescSizeW-1:0] desc_size;
+
+  assign desc_size = desc_large_q ? DescSizeW'(DescBytesLarge) : DescSizeW'(DescBytes);
   logic [ApbDataW-1:0] prdata_q;
   logic                pslverr_q;
 
@@ -333,6 +349,7 @@ module eu_job_regs
         read_data[ErrInfoValidBit]   = err_valid_q;
       end
       RegJobCount:   read_data = job_count_q;
+      RegDescSize:   read_data[DescSizeW-1:0] = desc_size;
       RegPerfSamp:   read_data = perf_samples_q;
       RegPerfSpan:   read_data = perf_span_q;
       RegPerfStall:  read_data = perf_stall_q;
@@ -382,6 +399,7 @@ module eu_job_regs
   `EU_ASSERT(a_cons_in_ring, (ring_size_q == '0) || (RingSizeW'(cons_q) < ring_size_q))
   `EU_ASSERT(a_prod_in_ring, (ring_size_q == '0) || (RingSizeW'(prod_q) < ring_size_q))
   `EU_ASSERT(a_ring_stable_busy, busy_i |=> $stable(ring_base_q) && $stable(ring_size_q))
+  `EU_ASSERT(a_desc_size_stable, (busy_i || enable_q) |=> $stable(desc_large_q))
   `EU_ASSERT(a_slverr_in_access, pslverr_o |-> (psel_i && penable_i))
   `EU_ASSERT_KNOWN(a_irq_known, irq_o)
   `EU_ASSERT_KNOWN(a_pready_known, pready_o)

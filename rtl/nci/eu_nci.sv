@@ -8,33 +8,36 @@ module eu_nci
   import eu_pkg::*;
   import eu_nci_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  cfg_t                   cfg_i,
-    input  logic                   job_start_i,
-    input  logic                   start_i,
-    input  logic                   flush_i,
-    input  logic                   in_valid_i,
-    output logic                   in_ready_o,
-    input  fft_out_t               in_i,
-    output logic                   cfe_valid_o,
-    input  logic                   cfe_ready_i,
-    output cfe_in_t                cfe_o,
-    input  logic                   dec_valid_i,
-    output logic                   dec_ready_o,
-    input  dop_dec_t               dec_i,
-    output logic                   pm_cmd_valid_o,
-    input  logic                   pm_cmd_ready_i,
-    output wr_cmd_t                pm_cmd_o,
-    output logic                   pm_beat_valid_o,
-    input  logic                   pm_beat_ready_i,
-    output wr_beat_t               pm_beat_o,
-    input  logic                   pm_ack_valid_i,
-    input  logic                   pm_ack_err_i,
-    output logic                   done_o,
-    output logic     [SatCntW-1:0] sat_count_o,
-    output logic                   stall_o,
-    output logic                   busy_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  cfg_t                                     cfg_i,
+    input  logic                                     job_start_i,
+    input  logic                                     start_i,
+    input  logic                                     flush_i,
+    input  logic                                     in_valid_i,
+    output logic                                     in_ready_o,
+    input  fft_out_t                                 in_i,
+    output logic                                     cfe_valid_o,
+    input  logic                                     cfe_ready_i,
+    output cfe_in_t                                  cfe_o,
+    input  logic                                     dec_valid_i,
+    output logic                                     dec_ready_o,
+    input  dop_dec_t                                 dec_i,
+    output logic                                     pm_cmd_valid_o,
+    input  logic                                     pm_cmd_ready_i,
+    output wr_cmd_t                                  pm_cmd_o,
+    output logic                                     pm_beat_valid_o,
+    input  logic                                     pm_beat_ready_i,
+    output wr_beat_t                                 pm_beat_o,
+    input  logic                                     pm_ack_valid_i,
+    input  logic                                     pm_ack_err_i,
+    output logic                                     done_o,
+    output logic      [  SatCntW-1:0]                sat_count_o,
+    output logic                                     stall_o,
+    output logic                                     busy_o,
+    input  logic                                     loan_i,
+    input  bank_req_t [LoanBanks-1:0]                loan_req_i,
+    output logic      [LoanBanks-1:0][LoanWordW-1:0] loan_rdata_o
 );
 
   localparam int unsigned RegionW = 5;
@@ -282,6 +285,9 @@ module eu_nci
   // Accumulator banks
   // ===========================================================================
 
+  // Banks 0 to LoanBanks-1 are lent for the range pass, when every own user
+  // is idle. The borrower then has the whole port.
+
   for (genvar bank = 0; bank < NciBanks; bank++) begin : gen_bank
     localparam int unsigned Half = (bank >> 2) & 1;
     localparam int unsigned Group = bank >> 3;
@@ -291,6 +297,10 @@ module eu_nci
     logic               write;
     logic [NciRowW-1:0] row;
     logic [  WordW-1:0] wdata;
+    logic               ram_req;
+    logic               ram_we;
+    logic [NciRowW-1:0] ram_row;
+    logic [  WordW-1:0] ram_wdata;
 
     assign users = {
       acc_rd_mask[bank],
@@ -310,15 +320,28 @@ module eu_nci
                    | ({NciRowW{wout_mask[bank]}} & wout_rows[Group]);
     assign wdata = acc_wr_mask[bank] ? acc_wr_data[Half] : flag_wr_data;
 
+    if (bank < LoanBanks) begin : gen_lent
+      assign ram_req            = loan_i ? loan_req_i[bank].req : request;
+      assign ram_we             = loan_i ? loan_req_i[bank].we : write;
+      assign ram_row            = loan_i ? loan_req_i[bank].addr : row;
+      assign ram_wdata          = loan_i ? loan_req_i[bank].wdata : wdata;
+      assign loan_rdata_o[bank] = bank_rdata[bank];
+    end else begin : gen_own
+      assign ram_req   = request;
+      assign ram_we    = write;
+      assign ram_row   = row;
+      assign ram_wdata = wdata;
+    end
+
     eu_ram_1rw #(
         .Width(WordW),
         .Depth(NciDepth)
     ) u_ram (
         .clk_i  (clk_i),
-        .req_i  (request),
-        .we_i   (write),
-        .addr_i (row),
-        .wdata_i(wdata),
+        .req_i  (ram_req),
+        .we_i   (ram_we),
+        .addr_i (ram_row),
+        .wdata_i(ram_wdata),
         .rdata_o(bank_rdata[bank])
     );
 
@@ -370,6 +393,25 @@ module eu_nci
   `EU_ASSERT(take_pair_in_half, acc_take |-> (in_i.k & ~half_mask_q) == '0)
   `EU_ASSERT(filled_while_used, acc_filled |-> rows_ready_q < regions_used_q)
   `EU_ASSERT(done_after_last_row, done_o |-> active_q && !sweep_q && rows_ready_q == '0)
+
+  // Loan of banks 0 to LoanBanks-1
+`ifndef SYNTHESIS
+  bank_mask_t own_banks;
+  logic       loan_requests;
+
+  assign own_banks = acc_banks | flag_rd_mask | flag_wr_mask | stream_mask | wout_mask;
+
+  always_comb begin
+    loan_requests = 1'b0;
+    for (int bank = 0; bank < LoanBanks; bank++) begin
+      loan_requests = loan_requests || loan_req_i[bank].req;
+    end
+  end
+
+  `EU_ASSERT(idle_while_lent, loan_i |-> !busy_o && (own_banks == '0) && !in_valid_i && !start_i)
+  `EU_ASSERT(lent_bank_requests_in_loan, loan_requests |-> loan_i)
+`endif
+  `EU_ASSERT_KNOWN(loan_known, loan_i)
   `EU_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `EU_ASSERT_KNOWN(dec_valid_known, dec_valid_i)
   `EU_ASSERT_KNOWN(pm_ready_known, pm_beat_ready_i)

@@ -9,7 +9,9 @@ module tb_job;
   localparam int unsigned Batches = 400;
   localparam int unsigned MinJobs = 500;
   localparam int unsigned TimeoutCyc = 20000;
-  localparam int unsigned DescWords = 24;
+  localparam int unsigned CfgWords = 24;
+  localparam int unsigned DescWords = 36;
+  localparam int unsigned AngWord = 32;
 
   typedef logic [31:0] desc_words_t[DescWords];
 
@@ -91,6 +93,11 @@ module tb_job;
   logic                     fft_in_fire;
   logic                     dcfar_stall;
 
+  logic                     loan;
+  logic                     ang_start;
+  logic                     ang_busy;
+  logic     [  SatCntW-1:0] ang_sat;
+
   // Strides of the fetch command and most of the shadow fields are not checked
   logic                     unused_outputs;
   assign unused_outputs = ^{desc_cmd, cfg};
@@ -142,8 +149,12 @@ module tb_job;
     .units_idle_i     (units_idle),
     .rd_idle_i        (rd_idle),
     .wr_idle_i        (wr_idle),
+    .loan_o           (loan),
+    .ang_start_o      (ang_start),
+    .ang_busy_i       (ang_busy),
     .fft_sat_i        (fft_sat),
     .nci_sat_i        (nci_sat),
+    .ang_sat_i        (ang_sat),
     .rec_count_i      (rec_count),
     .dropped_i        (dropped),
     .overflow_i       (overflow),
@@ -210,7 +221,19 @@ module tb_job;
     return 2 * (int'(word[6:0]) + int'(word[11:8])) + 1;
   endfunction
 
-  function automatic int ref_rule(desc_words_t w);
+  // Rule 16 on the ANG word
+  function automatic bit ref_grid_ok(logic [31:0] word);
+    int a_log2 = int'(word[2:0]);
+    int rows = int'(word[8:4]);
+    int e_log2 = int'(word[14:12]);
+    if (a_log2 < 3 || a_log2 > 7 || rows < 1 || rows > 16) return 0;
+    if (rows * (1 << a_log2) > 512 || e_log2 > 5) return 0;
+    if (e_log2 != 0 && (1 << e_log2) < rows) return 0;
+    return 1;
+  endfunction
+
+  // Words 32 to 35 read as zero with 128-byte descriptors
+  function automatic int ref_rule(desc_words_t w, bit desc256);
     int pass = int'(w[0][1:0]);
     int fft_log2 = int'(w[0][11:8]);
     int chans = int'(w[1][8:0]);
@@ -237,6 +260,12 @@ module tb_job;
       if (rc < ref_window(w[7])) return 11;
       if (!ref_rank_ok(w[7], int'(w[7][27:20]), 2)) return 12;
       if (w[0][5] && !ref_rank_ok(w[7], int'(w[9][30:24]), 1)) return 13;
+    end
+    if (w[0][24]) begin
+      if (!desc256) return 14;
+      if (pass < 2) return 15;
+      if (!ref_grid_ok(w[AngWord])) return 16;
+      if ((w[AngWord+1] % 16) != 0) return 17;
     end
     return 0;
   endfunction
@@ -280,10 +309,20 @@ module tb_job;
     int          n;
     int          mode;
     int          ke;
+    int          rows;
+    int          a_log2;
     for (int i = 0; i < DescWords; i++) w[i] = $urandom;
     w[0] = 32'(pass) | (32'(chance(50)) << 2) | (32'(chance(50)) << 3) | (32'(chance(50)) << 4) |
       (32'(chance(50)) << 5) | (32'(urand(0, 3)) << 6) | (32'(fft_log2) << 8) |
-      (32'(urand(0, 31)) << 16);
+      (32'(urand(0, 31)) << 16) | (32'(chance(30)) << 24);
+
+    // A legal angle grid, with E = 1 or E at least ROWS
+    a_log2 = urand(3, 7);
+    rows = urand(1, (512 >> a_log2) < 16 ? (512 >> a_log2) : 16);
+    w[AngWord] = ($urandom & 32'hE080_8E08) | 32'(a_log2) | (32'(rows) << 4)
+               | (32'(chance(20) ? 0 : $clog2(rows) + urand(0, 5 - $clog2(rows))) << 12)
+               | (32'(urand(0, 127)) << 16) | (32'(urand(0, 31)) << 24);
+    w[AngWord+1] &= ~32'hF;
     w[1] = 32'(urand(1, 256)) | (32'(urand(0, 511)) << 16);
     rc = (pass >= 2) ? urand(150, 1024) : urand(1, 1024);
     rs = urand(0, 1024 - rc);
@@ -305,7 +344,7 @@ module tb_job;
 
     // Break one field, at random
     if (chance(40)) begin
-      int field = urand(0, 16);
+      int field = urand(0, 20);
       unique case (field)
         0:       w[0][1:0] = 2'd0;
         1:       w[0][11:8] = 4'(urand(0, 15));
@@ -332,6 +371,11 @@ module tb_job;
           w[0][0] = 1'b1;
           w[5]    = (w[5] & ~32'h0000_0F7F) | (32'(guard) << 8) | 32'(half - guard - urand(0, 1));
         end
+        16:      w[0][24] = 1'b1;
+        17:      w[0][1:0] = 2'd1;
+        18:      w[AngWord][14:0] = 15'($urandom);
+        19:      w[AngWord+1][3:0] = 4'(urand(1, 15));
+        20:      w[AngWord][8:4] = 5'(chance(50) ? 0 : urand(17, 31));
         default: for (int i = 0; i < DescWords; i++) w[i] = $urandom;
       endcase
     end
@@ -359,6 +403,7 @@ module tb_job;
   int            m_perf_stall;
   int            m_perf_job;
   longint        m_first_fire;
+  bit            m_desc_large;
 
   function automatic void model_reset();
     m_ring_base    = '0;
@@ -378,6 +423,7 @@ module tb_job;
     m_perf_stall   = 0;
     m_perf_job     = 0;
     m_first_fire   = -1;
+    m_desc_large   = 0;
   endfunction
 
   function automatic void model_error(logic [39:0] addr, logic [1:0] resp, int src);
@@ -418,7 +464,12 @@ module tb_job;
   int                 jobs_config;
   int                 jobs_aborted;
   int                 jobs_axi;
-  int                 rule_hits        [14];
+  int                 rule_hits        [18];
+  logic        [31:0] last_cpl         [8];
+  bit                 d_large;
+  bit                 d_ang;
+  int                 jobs_ang;
+  int                 ang_starts;
 
   function automatic int expected_code();
     if (d_fetch_err || d_data_err) return 3;
@@ -490,6 +541,7 @@ module tb_job;
       end
       RegIrqStatus:  m_irq_status &= ~data[4:0];
       RegIrqEnable:  m_irq_enable = data[4:0];
+      RegDescSize:   if (!locked && (data == 128 || data == 256)) m_desc_large = (data == 256);
       default:       ;
     endcase
   endfunction
@@ -555,6 +607,11 @@ module tb_job;
   bit          u_in_rng;
   bit          u_busy;
   int          u_err_timer;
+  bit          u_in_ang;
+  int          u_ang_timer;
+  int          k_ang_lo;
+  int          k_ang_hi;
+  bit          k_quiet;
 
   function automatic void models_reset();
     desc_cmd_ready  = 0;
@@ -595,6 +652,10 @@ module tb_job;
     u_wr_timer      = 0;
     u_flush_timer   = -1;
     u_err_timer     = -1;
+    u_in_ang        = 0;
+    u_ang_timer     = -1;
+    ang_busy        = 0;
+    ang_sat         = '0;
     d_active        = 0;
   endfunction
 
@@ -626,21 +687,23 @@ module tb_job;
           check(desc_cmd.addr == d_addr, $sformatf(
                 "fetch address 0x%010h, expected 0x%010h", desc_cmd.addr, d_addr));
           check(
-            desc_cmd.run_elems == 24 && desc_cmd.runs1 == 1 && desc_cmd.runs2 == 1
+            desc_cmd.run_elems == (d_large ? 36 : 24) && desc_cmd.runs1 == 1 && desc_cmd.runs2 == 1
                 && !desc_cmd.gather,
             "fetch command shape");
           f_addr      = desc_cmd.addr;
           f_delay     = urand(0, 6);
-          f_inject    = chance(8);
-          f_fail_beat = urand(0, 5);
+          f_inject    = !k_quiet && chance(8);
+          f_fail_beat = urand(0, d_large ? 8 : 5);
           f_state     = 1;
-          for (int i = 0; i < DescWords; i++) d_words[i] = mem_read(f_addr + 40'(4 * i));
+          for (int i = 0; i < DescWords; i++) begin
+            d_words[i] = (i < CfgWords || d_large) ? mem_read(f_addr + 40'(4 * i)) : 32'h0;
+          end
         end
       end
       1: begin
         if (f_delay == 0) begin
           desc_rsv_valid = 1;
-          desc_rsv.elems = 7'd24;
+          desc_rsv.elems = d_large ? 7'd36 : 7'd24;
           f_state        = 2;
         end else begin
           f_delay--;
@@ -664,13 +727,13 @@ module tb_job;
             d_words[4*f_beat+3], d_words[4*f_beat+2], d_words[4*f_beat+1], d_words[4*f_beat]
           };
           desc_data.mask = 4'hF;
-          desc_data.last = (f_beat == 5);
+          desc_data.last = (f_beat == (d_large ? 8 : 5));
           desc_data.err = f_inject && (f_beat >= f_fail_beat);
           f_beat++;
-          if (f_beat == 6) begin
+          if (f_beat == (d_large ? 9 : 6)) begin
             f_state   = 0;
             d_fetched = 1;
-            d_rule    = f_inject ? 0 : ref_rule(d_words);
+            d_rule    = f_inject ? 0 : ref_rule(d_words, d_large);
           end
         end
       end
@@ -703,13 +766,14 @@ module tb_job;
             c_state = 2;
             c_delay = urand(0, 20);
             check_completion();
+            last_cpl = c_words;
           end
         end
       end
       2: begin
         if (c_delay == 0) begin
           cpl_ack_valid = 1;
-          if (chance(6)) begin
+          if (!k_quiet && chance(6)) begin
             cpl_ack_err   = 1;
             wr_err_valid  = 1;
             wr_err.addr   = d_addr + 40'h60;
@@ -730,6 +794,7 @@ module tb_job;
           if (d_flush_seen) jobs_flushed++;
           if (code == 2) jobs_config++;
           if (code == 2) rule_hits[d_rule]++;
+          if (d_job_ran && d_ang) jobs_ang++;
           if (code == 3) jobs_axi++;
           if (code == 4) jobs_aborted++;
           d_active = 0;
@@ -757,7 +822,7 @@ module tb_job;
     expect_words[5] = (code == 3) ? err_addr[31:0] : 32'h0;
     expect_words[6] = (code == 3) ? (32'(err_addr[39:32]) | (32'(d_data_err_write && !d_fetch_err) << 8)
                                      | (32'(err_resp) << 9)) : 32'h0;
-    expect_words[7] = 32'h0;
+    expect_words[7] = (ran && d_ang) ? ang_sat : 32'h0;
     for (int i = 0; i < 8; i++) begin
       check(c_words[i] == expect_words[i], $sformatf(
             "completion word %0d is 0x%08h, expected 0x%08h (code %0d rule %0d)",
@@ -789,7 +854,14 @@ module tb_job;
             && cfg.cube_base == {d_words[10][7:0], d_words[12]}
             && cfg.win_base == {d_words[11][15:8], d_words[23]},
         "shadow configuration");
+      check(
+        cfg.ang_en == d_words[0][24] && cfg.a_log2 == d_words[AngWord][2:0]
+            && cfg.rows == d_words[AngWord][8:4] && cfg.e_log2 == d_words[AngWord][14:12]
+            && cfg.az_scale == d_words[AngWord][22:16] && cfg.el_scale == d_words[AngWord][28:24]
+            && cfg.tbl_base == {d_words[AngWord+2][7:0], d_words[AngWord+1]},
+        "shadow angle configuration");
       d_job_ran   = 1;
+      d_ang       = d_words[0][24];
       u_doppler   = d_words[0][0];
       u_range     = d_words[0][1];
       fft_sat     = $urandom;
@@ -797,7 +869,8 @@ module tb_job;
       rec_count   = 20'($urandom);
       dropped     = $urandom;
       overflow    = chance(50);
-      u_err_timer = chance(20) ? urand(0, 600) : -1;
+      ang_sat     = $urandom;
+      u_err_timer = (!k_quiet && chance(20)) ? urand(0, 600) : -1;
     end
     if (win_start) begin
       check(d_job_ran && u_doppler && !d_flush_due, "window load started out of order");
@@ -821,6 +894,16 @@ module tb_job;
       d_rng_started = 1;
     end
     check(range_pass == (d_rng_started && d_active && !d_cpl_issued), "range_pass level");
+
+    // The angle unit starts with the range pass of an ANG_EN job and holds
+    // the loan until it is idle
+    check(ang_start == (rng_start && d_ang), "ang_start pulse");
+    check(loan == (d_ang && d_rng_started && d_active && !d_cpl_issued), "loan level");
+    if (ang_start) begin
+      u_in_ang    = 1;
+      u_ang_timer = urand(k_ang_lo, k_ang_hi);
+      ang_starts++;
+    end
 
     // Flush
     if (flush) begin
@@ -857,14 +940,17 @@ module tb_job;
       u_in_rng   = 0;
       u_wr_timer = urand(0, 60);
     end
+    if (u_in_ang && u_ang_timer == 0 && !d_flush_seen) u_in_ang = 0;
     if (u_win_timer >= 0) u_win_timer--;
     if (u_dop_timer >= 0) u_dop_timer--;
     if (u_rng_timer >= 0) u_rng_timer--;
+    if (u_ang_timer >= 0) u_ang_timer--;
 
     if (d_flush_seen) begin
       if (u_flush_timer == 0) begin
         u_in_dop   = 0;
         u_in_rng   = 0;
+        u_in_ang   = 0;
         u_wr_timer = 0;
       end
       if (u_flush_timer >= 0) u_flush_timer--;
@@ -880,8 +966,9 @@ module tb_job;
     rd_idle = !u_in_dop && !u_in_rng;
     if (u_wr_timer > 0) u_wr_timer--;
     wr_idle    = !u_in_dop && !u_in_rng && (u_wr_timer == 0);
-    u_busy     = u_in_dop || u_in_rng || (d_flush_seen && u_flush_timer >= 0);
+    u_busy     = u_in_dop || u_in_rng || u_in_ang || (d_flush_seen && u_flush_timer >= 0);
     units_idle = rd_idle && wr_idle && !u_busy;
+    ang_busy   = u_in_ang;
 
     // Data errors while the job runs
     if (d_job_ran && !d_cpl_issued && !cpl_cmd_valid && u_err_timer == 0) begin
@@ -919,6 +1006,7 @@ module tb_job;
   // ===========================================================================
 
   bit units_idle_prev;
+  bit ang_busy_prev;
   bit fetch_ok_prev;
 
   always @(negedge clk) begin
@@ -932,7 +1020,8 @@ module tb_job;
       if (desc_cmd_valid && !d_active) begin
         check(fetch_ok_prev, "fetch without a pending descriptor");
         d_active         = 1;
-        d_addr           = m_ring_base + 40'(128 * m_cons);
+        d_large          = m_desc_large;
+        d_addr           = m_ring_base + 40'((m_desc_large ? 256 : 128) * m_cons);
         d_fetched        = 0;
         d_rule           = 0;
         d_fetch_err      = 0;
@@ -946,11 +1035,13 @@ module tb_job;
         d_win_done       = 0;
         d_dop_done       = 0;
         d_rng_started    = 0;
+        d_ang            = 0;
         d_start_cycle    = cycle;
       end
       if (cpl_cmd_valid && !d_cpl_issued) begin
         check(d_fetched && (!d_flush_seen || units_idle_prev),
               "completion before the fetch ended or before the units were idle");
+        check(!ang_busy_prev, "completion before the angle unit was idle");
         d_cpl_issued = 1;
       end
 
@@ -959,6 +1050,7 @@ module tb_job;
       unit_model();
 
       units_idle_prev = units_idle;
+      ang_busy_prev   = ang_busy;
       fetch_ok_prev   = m_enable && m_prod != m_cons;
     end
   end
@@ -1013,10 +1105,11 @@ module tb_job;
     apb_expect(RegPerfSpan, 32'(m_perf_span), "PERF_SPAN");
     apb_expect(RegPerfStall, 32'(m_perf_stall), "PERF_STALL");
     apb_expect(RegPerfJob, 32'(m_perf_job), "PERF_JOB");
+    apb_expect(RegDescSize, m_desc_large ? 32'd256 : 32'd128, "DESC_SIZE");
   endtask
 
   task automatic register_tests();
-    logic [11:0] unmapped[7] = '{12'h03C, 12'h050, 12'h0FC, 12'h001, 12'h00A, 12'h800, 12'hFFC};
+    logic [11:0] unmapped[7] = '{12'h03E, 12'h050, 12'h0FC, 12'h001, 12'h00A, 12'h800, 12'hFFC};
     logic [31:0] data;
     bit          err;
 
@@ -1074,11 +1167,200 @@ module tb_job;
     apb_expect(RegStatus, 32'h0, "STATUS after abort while idle");
   endtask
 
+  // DESC_SIZE takes 128 or 256 while neither ENABLE nor BUSY, and leaves the
+  // indices alone
+  task automatic desc_size_tests();
+    logic [31:0] ignored[9] = '{
+      32'd0, 32'd64, 32'd129, 32'd255, 32'd257, 32'd384, 32'd512, 32'h0001_0100, 32'h8000_0080
+    };
+
+    apb_write(RegRingSize, 32'd8);
+    apb_write(RegDescSize, 32'd256);
+    apb_expect(RegDescSize, 32'd256, "DESC_SIZE after writing 256");
+    foreach (ignored[i]) begin
+      apb_write(RegDescSize, ignored[i]);
+      apb_expect(RegDescSize, 32'd256, $sformatf("DESC_SIZE after writing 0x%08h", ignored[i]));
+    end
+
+    apb_write(RegProdIdx, 32'd5);
+    apb_write(RegDescSize, 32'd128);
+    apb_expect(RegDescSize, 32'd128, "DESC_SIZE after writing 128");
+    apb_expect(RegProdIdx, 32'd5, "PROD_IDX after a DESC_SIZE write");
+    apb_expect(RegConsIdx, 32'd0, "CONS_IDX after a DESC_SIZE write");
+
+    // Locked while enabled, with no descriptor pending
+    apb_write(RegRingSize, 32'd8);
+    apb_write(RegCtrl, 32'h1);
+    apb_write(RegDescSize, 32'd256);
+    apb_expect(RegDescSize, 32'd128, "DESC_SIZE written while ENABLE");
+    apb_write(RegCtrl, 32'h0);
+    apb_write(RegDescSize, 32'd256);
+    apb_expect(RegDescSize, 32'd256, "DESC_SIZE written after ENABLE cleared");
+    check_registers();
+  endtask
+
+  // ===========================================================================
+  // Directed angle descriptors
+  // ===========================================================================
+
+  localparam logic [31:0] AngOk = 32'h0355_4046;  // A = 64, 4 rows, E = 16
+
+  // Both passes legal, then the angle words set
+  function automatic desc_words_t legal_desc(logic [1:0] pass, bit ang, logic [31:0] ang_word,
+                                             logic [39:0] tbl_base);
+    desc_words_t w;
+    do w = gen_desc(); while (w[0][1:0] != 2'd3 || ref_rule(w, 1'b1) != 0 || w[0][24]);
+    w[0][1:0]       = pass;
+    w[0][24]        = ang;
+    w[AngWord]      = ang_word;
+    w[AngWord+1]    = tbl_base[31:0];
+    w[AngWord+2]    = {$urandom} & 32'hFFFF_FF00 | 32'(tbl_base[39:32]);
+    w[AngWord+3]    = $urandom;
+    return w;
+  endfunction
+
+  int loan_cycles;
+
+  always @(negedge clk) if (rst_n && loan) loan_cycles++;
+
+  task automatic run_directed(desc_words_t w, bit desc256, output logic [31:0] cpl[8]);
+    bit ok;
+    apb_write(RegCtrl, 32'h0);
+    apb_write(RegDescSize, desc256 ? 32'd256 : 32'd128);
+    put_desc(m_prod, w);
+    apb_write(RegProdIdx, 32'((m_prod + 1) % m_ring_size));
+    loan_cycles = 0;
+    apb_write(RegCtrl, 32'h1);
+    wait_idle(ok);
+    check(ok, "directed descriptor did not complete");
+    cpl = last_cpl;
+  endtask
+
+  task automatic expect_cpl(logic [31:0] cpl[8], int code, int rule, string what);
+    check(cpl[0][7:0] == 8'(code) && cpl[0][23:16] == 8'(rule) && cpl[0][31], $sformatf(
+          "%s: code %0d rule %0d, expected code %0d rule %0d", what, cpl[0][7:0], cpl[0][23:16],
+          code, rule));
+  endtask
+
+  typedef struct {
+    bit          desc256;
+    int          pass;
+    logic [31:0] ang_word;
+    logic [39:0] tbl_base;
+    int          rule;
+  } ang_case_t;
+
+  function automatic ang_case_t ang_case(bit desc256, int pass, logic [31:0] ang_word,
+                                         logic [39:0] tbl_base, int rule);
+    ang_case_t c;
+    c.desc256  = desc256;
+    c.pass     = pass;
+    c.ang_word = ang_word;
+    c.tbl_base = tbl_base;
+    c.rule     = rule;
+    return c;
+  endfunction
+
+  task automatic ang_tests();
+    ang_case_t   cases[$];
+    desc_words_t w;
+    logic [31:0] cpl          [8];
+
+    k_quiet  = 1;
+    k_ang_lo = 400;
+    k_ang_hi = 600;
+    setup_ring();
+
+    // Rules 14 to 17 in order, with the limits of rule 16 on both sides
+    cases.push_back(ang_case(1, 2, AngOk, 40'hAB_1234_5670, 0));
+    cases.push_back(ang_case(1, 3, AngOk, 40'h00_0000_0000, 0));
+    cases.push_back(ang_case(0, 2, AngOk, 40'hAB_1234_5670, 14));
+    cases.push_back(ang_case(0, 1, 32'h0, 40'h00_0000_0004, 14));
+    cases.push_back(ang_case(1, 1, AngOk, 40'hAB_1234_5670, 15));
+    cases.push_back(ang_case(1, 1, 32'h0, 40'h00_0000_0004, 15));
+    cases.push_back(ang_case(1, 2, 32'h0000_0042, 40'h10, 16));  // A_LOG2 = 2
+    cases.push_back(ang_case(1, 2, 32'h0000_0040, 40'h10, 16));  // A_LOG2 = 0
+    cases.push_back(ang_case(1, 2, 32'h0000_0003, 40'h10, 16));  // ROWS = 0
+    cases.push_back(ang_case(1, 2, 32'h0000_0113, 40'h10, 16));  // ROWS = 17
+    cases.push_back(ang_case(1, 2, 32'h0000_5087, 40'h10, 16));  // 8 x 128 cells
+    cases.push_back(ang_case(1, 2, 32'h0000_0105, 40'h10, 0));  // 16 x 32 cells, E = 1
+    cases.push_back(ang_case(1, 2, 32'h0000_5105, 40'h10, 0));  // 16 x 32 cells, E = 32
+    cases.push_back(ang_case(1, 2, 32'h0000_6013, 40'h10, 16));  // E_LOG2 = 6
+    cases.push_back(ang_case(1, 2, 32'h0000_2053, 40'h10, 16));  // E = 4 below 5 rows
+    cases.push_back(ang_case(1, 2, 32'h0000_3053, 40'h10, 0));  // E = 8 for 5 rows
+    cases.push_back(ang_case(1, 3, 32'h1F7F_5017, 40'h10, 0));  // 1 x 128, every scale bit
+    cases.push_back(ang_case(1, 2, AngOk, 40'h00_0000_0008, 17));
+    cases.push_back(ang_case(1, 2, AngOk, 40'hFF_FFFF_FFF1, 17));
+    cases.push_back(ang_case(1, 2, 32'h0000_0042, 40'h00_0000_0004, 16));
+
+    foreach (cases[i]) begin
+      w = legal_desc(2'(cases[i].pass), 1'b1, cases[i].ang_word, cases[i].tbl_base);
+      run_directed(w, cases[i].desc256, cpl);
+      expect_cpl(cpl, (cases[i].rule == 0) ? 1 : 2, cases[i].rule, $sformatf("angle case %0d", i));
+      check(cpl[7] == ((cases[i].rule == 0) ? ang_sat : 32'h0), $sformatf(
+            "angle case %0d: ANG_SAT 0x%08h", i, cpl[7]));
+      check((cases[i].rule == 0) == (loan_cycles >= k_ang_lo), $sformatf(
+            "angle case %0d: loan held %0d cycles", i, loan_cycles));
+    end
+
+    // Rule 13 comes before rule 14
+    w = legal_desc(2, 1'b1, AngOk, 40'h10);
+    w[0][5] = 1'b1;
+    w[7] = 32'h0043_0208;  // OS, P = 8, G = 2, k = 4
+    w[9][30:24] = 7'd0;
+    run_directed(w, 1'b0, cpl);
+    expect_cpl(cpl, 2, 13, "edge rank before the descriptor size");
+
+    // Without ANG_EN the count reads 0 and nothing is lent
+    w = legal_desc(3, 1'b0, AngOk, 40'h10);
+    run_directed(w, 1'b1, cpl);
+    expect_cpl(cpl, 1, 0, "job without ANG_EN in a 256-byte ring");
+    check(cpl[7] == 32'h0 && ang_sat != 32'h0 && loan_cycles == 0, "ANG_SAT or loan without ANG_EN");
+
+    // An abort while the angle unit is busy ends the loan only after the flush
+    w = legal_desc(2, 1'b1, AngOk, 40'h10);
+    apb_write(RegDescSize, 32'd256);
+    put_desc(m_prod, w);
+    apb_write(RegProdIdx, 32'((m_prod + 1) % m_ring_size));
+    loan_cycles = 0;
+    apb_write(RegCtrl, 32'h1);
+    while (!loan) wait_cycles(1);
+    wait_cycles(20);
+
+    // DESC_SIZE is locked while BUSY with ENABLE cleared
+    apb_write(RegCtrl, 32'h0);
+    apb_write(RegDescSize, 32'd128);
+    apb_expect(RegDescSize, 32'd256, "DESC_SIZE written while BUSY");
+    apb_write(RegCtrl, 32'h2);
+    begin
+      bit ok;
+      wait_idle(ok);
+      check(ok, "aborted angle descriptor did not complete");
+    end
+    expect_cpl(last_cpl, 4, 0, "abort with the angle unit busy");
+    check(last_cpl[7] == ang_sat, "ANG_SAT of an aborted angle job");
+
+    k_quiet  = 0;
+    k_ang_lo = 0;
+    k_ang_hi = 400;
+  endtask
+
+  // A descriptor of the ring's size in its slot, with the status words set
+  function automatic void put_desc(int slot, desc_words_t w);
+    logic [39:0] base = m_ring_base + 40'((m_desc_large ? 256 : 128) * slot);
+    for (int i = 0; i < CfgWords; i++) mem[base+40'(4*i)] = w[i];
+    for (int i = CfgWords; i < AngWord; i++) mem[base+40'(4*i)] = 32'hDEAD_BEEF;
+    if (m_desc_large) begin
+      for (int i = AngWord; i < DescWords; i++) mem[base+40'(4*i)] = w[i];
+    end
+  endfunction
+
   task automatic setup_ring();
     logic [39:0] base = 40'({$urandom, $urandom}) & 40'hFF_FFFF_FF80;
     int          size = chance(10) ? 4096 : urand(2, 12);
     if (chance(30)) base[39:32] = 8'h0;
     apb_write(RegCtrl, 32'h0);
+    apb_write(RegDescSize, chance(50) ? 32'd256 : 32'd128);
     apb_write(RegRingBaseLo, base[31:0]);
     apb_write(RegRingBaseHi, 32'(base[39:32]));
     apb_write(RegRingSize, 32'(size));
@@ -1114,11 +1396,8 @@ module tb_job;
     free  = m_ring_size - 1 - ((m_prod - m_cons + m_ring_size) % m_ring_size);
     count = urand(1, (free < 4) ? free : 4);
     for (int j = 0; j < count; j++) begin
-      desc_words_t        w = gen_desc();
-      int                 slot = (m_prod + j) % m_ring_size;
-      logic        [39:0] base = m_ring_base + 40'(128 * slot);
-      for (int i = 0; i < DescWords; i++) mem[base+40'(4*i)] = w[i];
-      for (int i = 24; i < 32; i++) mem[base+40'(4*i)] = 32'hDEAD_BEEF;
+      int slot = (m_prod + j) % m_ring_size;
+      put_desc(slot, gen_desc());
     end
     apb_write(RegProdIdx, 32'((m_prod + count) % m_ring_size));
     apb_write(RegCtrl, 32'h1);
@@ -1176,21 +1455,27 @@ module tb_job;
     paddr    = '0;
     pwdata   = '0;
     rst_n    = 0;
+    k_quiet  = 0;
+    k_ang_lo = 0;
+    k_ang_hi = 400;
     model_reset();
     models_reset();
     wait_cycles(5);
     do_reset(2);
 
     register_tests();
+    desc_size_tests();
+    ang_tests();
     setup_ring();
     for (int i = 0; i < Batches; i++) run_batch(i);
 
     $display("descriptors %0d: ran %0d, flushed %0d, config %0d, aborted %0d, axi %0d; %0d checks",
              jobs_done, jobs_ran, jobs_flushed, jobs_config, jobs_aborted, jobs_axi, checks);
-    for (int r = 1; r <= 13; r++) check(rule_hits[r] > 0, $sformatf("rule %0d never failed", r));
+    $display("angle jobs run %0d, angle starts %0d", jobs_ang, ang_starts);
+    for (int r = 1; r <= 17; r++) check(rule_hits[r] > 0, $sformatf("rule %0d never failed", r));
     check(
       jobs_done >= MinJobs && jobs_flushed > 20 && jobs_config > 20 && jobs_aborted > 10
-          && jobs_axi > 20,
+          && jobs_axi > 20 && jobs_ang > 20,
       "too few descriptors of some kind");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

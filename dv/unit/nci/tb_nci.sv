@@ -9,38 +9,43 @@ module tb_nci;
   localparam int unsigned MaxLines = 1024;
   localparam int unsigned MaxBins = 512;
   localparam logic [30:0] PowerMax = '1;
+  localparam int unsigned LoanRows = 256;
 
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
 
-  logic            clk;
-  logic            rst_n;
-  cfg_t            cfg;
-  logic            job_start;
-  logic            start;
-  logic            flush;
-  logic            in_valid;
-  logic            in_ready;
-  fft_out_t        in_data;
-  logic            cfe_valid;
-  logic            cfe_ready;
-  cfe_in_t         cfe_data;
-  logic            dec_valid;
-  logic            dec_ready;
-  dop_dec_t        dec_data;
-  logic            cmd_valid;
-  logic            cmd_ready;
-  wr_cmd_t         cmd_data;
-  logic            beat_valid;
-  logic            beat_ready;
-  wr_beat_t        beat_data;
-  logic            ack_valid;
-  logic            ack_err;
-  logic            done;
-  logic     [31:0] sat_count;
-  logic            stall;
-  logic            busy;
+  logic                                     clk;
+  logic                                     rst_n;
+  cfg_t                                     cfg;
+  logic                                     job_start;
+  logic                                     start;
+  logic                                     flush;
+  logic                                     in_valid;
+  logic                                     in_ready;
+  fft_out_t                                 in_data;
+  logic                                     cfe_valid;
+  logic                                     cfe_ready;
+  cfe_in_t                                  cfe_data;
+  logic                                     dec_valid;
+  logic                                     dec_ready;
+  dop_dec_t                                 dec_data;
+  logic                                     cmd_valid;
+  logic                                     cmd_ready;
+  wr_cmd_t                                  cmd_data;
+  logic                                     beat_valid;
+  logic                                     beat_ready;
+  wr_beat_t                                 beat_data;
+  logic                                     ack_valid;
+  logic                                     ack_err;
+  logic                                     done;
+  logic      [         31:0]                sat_count;
+  logic                                     stall;
+  logic                                     busy;
+
+  logic                                     loan;
+  bank_req_t [LoanBanks-1:0]                loan_req;
+  logic      [LoanBanks-1:0][LoanWordW-1:0] loan_rdata;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -81,7 +86,10 @@ module tb_nci;
       .done_o         (done),
       .sat_count_o    (sat_count),
       .stall_o        (stall),
-      .busy_o         (busy)
+      .busy_o         (busy),
+      .loan_i         (loan),
+      .loan_req_i     (loan_req),
+      .loan_rdata_o   (loan_rdata)
   );
 
   // ===========================================================================
@@ -422,6 +430,91 @@ module tb_nci;
   endtask
 
   // ===========================================================================
+  // Bank loan
+  // ===========================================================================
+
+  // A borrower on the loan port fills every lent bank, then reads and writes
+  // random rows, one request per bank in a cycle. Outside the loan it drives
+  // noise with req low, which eu_nci must ignore.
+
+  typedef enum int unsigned {
+    LoanOff,
+    LoanFill,
+    LoanMix
+  } loan_phase_e;
+
+  loan_phase_e                 loan_phase;
+  int unsigned                 loan_row;
+  int unsigned                 loan_reads;
+  logic        [LoanWordW-1:0] lent_word  [LoanBanks] [LoanRows];
+  bit                          read_issued[LoanBanks];
+  bit                          read_due   [LoanBanks];
+  logic        [LoanWordW-1:0] issued_word[LoanBanks];
+  logic        [LoanWordW-1:0] due_word   [LoanBanks];
+
+  always @(posedge clk) begin
+    for (int bank = 0; bank < LoanBanks; bank++) begin
+      bank_req_t request;
+      request.req       = 1'b0;
+      request.we        = 1'($urandom);
+      request.addr      = 8'($urandom);
+      request.wdata     = $urandom;
+      read_due[bank]    = read_issued[bank];
+      due_word[bank]    = issued_word[bank];
+      read_issued[bank] = 1'b0;
+      if (loan_phase == LoanFill) begin
+        request.req  = 1'b1;
+        request.we   = 1'b1;
+        request.addr = 8'(loan_row);
+      end else if (loan_phase == LoanMix) begin
+        request.req = ($urandom % 5) != 0;
+      end
+      if (request.req && request.we) lent_word[bank][request.addr] = request.wdata;
+      if (request.req && !request.we) begin
+        read_issued[bank] = 1'b1;
+        issued_word[bank] = lent_word[bank][request.addr];
+      end
+      loan_req[bank] <= request;
+    end
+    loan_row = (loan_phase == LoanFill) ? loan_row + 1 : 0;
+  end
+
+  // Read data follows the request by one cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int bank = 0; bank < LoanBanks; bank++) begin
+        if (read_due[bank]) begin
+          loan_reads++;
+          if (loan_rdata[bank] !== due_word[bank]) begin
+            fail($sformatf(
+                 "lent bank %0d read %0h expected %0h", bank, loan_rdata[bank], due_word[bank]));
+          end
+        end
+      end
+      if (loan && busy) fail("busy while the banks are lent");
+    end
+  end
+
+  task automatic loan_check(input int unsigned mix_cycles);
+    int unsigned reads_before;
+    reads_before = loan_reads;
+    @(posedge clk);
+    loan       <= 1'b1;
+    loan_phase <= LoanFill;
+    repeat (LoanRows) @(posedge clk);
+    loan_phase <= LoanMix;
+    repeat (mix_cycles) @(posedge clk);
+    loan_phase <= LoanOff;
+    repeat (2) @(posedge clk);
+    loan <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (loan_reads - reads_before < mix_cycles) begin
+      fail($sformatf("only %0d reads of lent banks", loan_reads - reads_before));
+    end
+    $display("%-12s %0d reads checked", "loan", loan_reads - reads_before);
+  endtask
+
+  // ===========================================================================
   // Job sequencing
   // ===========================================================================
 
@@ -527,18 +620,22 @@ module tb_nci;
 
   initial begin
     int unsigned seed;
-    errors    = 0;
-    cycle     = 0;
-    running   = 1'b0;
-    cmd_open  = 1'b0;
-    rst_n     = 1'b0;
-    job_start = 1'b0;
-    start     = 1'b0;
-    flush     = 1'b0;
-    cfg       = '0;
-    in_rate   = 100;
-    cfe_rate  = 100;
-    wr_rate   = 100;
+    errors     = 0;
+    cycle      = 0;
+    running    = 1'b0;
+    cmd_open   = 1'b0;
+    rst_n      = 1'b0;
+    job_start  = 1'b0;
+    start      = 1'b0;
+    flush      = 1'b0;
+    cfg        = '0;
+    loan       = 1'b0;
+    loan_phase = LoanOff;
+    loan_reads = 0;
+    foreach (read_issued[bank]) read_issued[bank] = 1'b0;
+    in_rate  = 100;
+    cfe_rate = 100;
+    wr_rate  = 100;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     repeat (4) @(posedge clk);
@@ -557,6 +654,11 @@ module tb_nci;
     configure(8, 237, 6, 2, 10);
     run_job("d256_six", 0);
 
+    // Lent banks between jobs, and the accumulator's own traffic after them
+    loan_check(1000);
+    configure(9, 0, 16, 3, 4);
+    run_job("after_loan", 1);
+
     // Random jobs with random stalls on every stream
     for (int job = 0; job < 14; job++) begin
       in_rate  = rand_range(40, 100);
@@ -574,6 +676,7 @@ module tb_nci;
       run_job($sformatf("random%0d", job), $urandom % 3);
       if (job == 4) interrupt_job(1'b0);
       if (job == 9) interrupt_job(1'b1);
+      if (job == 5 || job == 10) loan_check(rand_range(100, 800));
     end
 
     // Throughput with a free-running FFT and write engine
