@@ -15,4 +15,5 @@ rtl/common/eu_rr_arb.sv
 -f rtl/thr/thr.f
 -f rtl/pk/pk.f
 -f rtl/det/det.f
+-f rtl/ang/ang.f
 rtl/eu_top.sv

@@ -72,6 +72,31 @@ package eu_pkg;
   localparam int unsigned NciShiftW  = 5;
 
   // ===========================================================================
+  // Angle estimation geometry
+  // ===========================================================================
+
+  localparam int unsigned AngALog2Min = 3;
+  localparam int unsigned AngALog2Max = 7;
+  localparam int unsigned AngALog2W   = 3;
+  localparam int unsigned AngRowsMax  = 16;
+  localparam int unsigned AngRowsW    = 5;   // ROWS, 1 to 16
+  localparam int unsigned AngELog2Max = 5;
+  localparam int unsigned AngELog2W   = 3;
+  localparam int unsigned AngGridMax  = 512; // ROWS x A
+  localparam int unsigned AngColW     = 7;   // azimuth column or bin
+  localparam int unsigned AngRowW     = 4;   // elevation row
+  localparam int unsigned AngElBinW   = 5;   // elevation bin
+  localparam int unsigned AngAzStages = AngALog2Max;
+  localparam int unsigned AngElStages = AngELog2Max;
+  localparam int unsigned AngFracW    = 12;  // TDM phase fraction F
+  localparam int unsigned AngPowW     = 36;  // azimuth power P
+  localparam int unsigned AngQW       = 32;  // elevation power Q
+  localparam int unsigned LqW         = 16;
+  localparam int unsigned AngLqCount  = 6;
+
+  localparam logic [LqW-1:0] LqOfZero = 16'hFFFF;
+
+  // ===========================================================================
   // Arithmetic widths
   // ===========================================================================
 
@@ -163,7 +188,11 @@ package eu_pkg;
     RULE_R_PARAM   = 8'd10,
     RULE_R_WINDOW  = 8'd11,
     RULE_R_RANK    = 8'd12,
-    RULE_EDGE_RANK = 8'd13
+    RULE_EDGE_RANK = 8'd13,
+    RULE_ANG_SIZE  = 8'd14,
+    RULE_ANG_PASS  = 8'd15,
+    RULE_ANG_GRID  = 8'd16,
+    RULE_ANG_ALIGN = 8'd17
   } rule_e;
 
   // ===========================================================================
@@ -175,6 +204,13 @@ package eu_pkg;
   localparam int unsigned DescCfgWords  = 24;
   localparam int unsigned DescStatusOff = 'h60;
   localparam int unsigned StatusBeats   = 2;
+
+  // 256-byte descriptors add words from 0x80, fetched with the first 0x80
+  // bytes as one burst of nine beats
+  localparam int unsigned DescBytesLarge = 256;
+  localparam int unsigned DescLargeBeats = 9;
+  localparam int unsigned DescLargeWords = 36;
+  localparam int unsigned DescSizeW      = 9;
 
   // descriptor word offsets (in 32-bit words)
   localparam int unsigned DwCtrl      = 0;
@@ -201,8 +237,15 @@ package eu_pkg;
   localparam int unsigned DwSnapBase  = 21;
   localparam int unsigned DwSnapStr   = 22;
   localparam int unsigned DwWinBase   = 23;
+  localparam int unsigned DwAng       = 32;
+  localparam int unsigned DwTblBase   = 33;
+  localparam int unsigned DwTblBaseHi = 34;
 
-  typedef logic [DescCfgWords*32-1:0] desc_raw_t;
+  // Words 24 to 31 (status) are not used, and words 32 to 35 are zero in a
+  // ring of 128-byte descriptors.
+  typedef logic [DescLargeWords*32-1:0] desc_raw_t;
+
+  localparam int unsigned CtrlAngEn = 24;
 
   // ===========================================================================
   // Shadow configuration of one job
@@ -254,6 +297,13 @@ package eu_pkg;
     logic [AxiAddrW-1:0]   snap_base;
     logic [StrideW-1:0]    snap_stride;
     logic [AxiAddrW-1:0]   win_base;
+    logic                  ang_en;
+    logic [AngALog2W-1:0]  a_log2;
+    logic [AngRowsW-1:0]   rows;
+    logic [AngELog2W-1:0]  e_log2;
+    logic [AngAzStages-1:0] az_scale;
+    logic [AngElStages-1:0] el_scale;
+    logic [AxiAddrW-1:0]   tbl_base;
   } cfg_t;
 
   // ===========================================================================
@@ -423,6 +473,50 @@ package eu_pkg;
   } det_t;
 
   // ===========================================================================
+  // Angle estimation streams
+  // ===========================================================================
+
+  // gathered element of one record, channels in order
+  typedef struct packed {
+    cplx_t               sample;
+    logic [ChanW-1:0]    chan;
+    logic [DopplerW-1:0] doppler;  // k of the record
+    logic                last;     // channel C-1
+  } ang_smp_t;
+
+  // angle result of one record; lq holds P[u*-1], P[u*], P[u*+1], Q[v*-1],
+  // Q[v*], Q[v*+1] from index 0
+  typedef struct packed {
+    logic                            valid;   // ANG_VALID
+    logic [AngColW-1:0]              az_bin;
+    logic [AngElBinW-1:0]            el_bin;
+    logic [AngLqCount-1:0][LqW-1:0]  lq;
+  } ang_res_t;
+
+  // ===========================================================================
+  // Accumulator banks lent for the range pass
+  // ===========================================================================
+
+  // eu_nci's accumulator banks 0 to LoanBanks-1 are lent. Each is a 256 x 32
+  // single-port RAM whose read data follows the request by one cycle.
+  localparam int unsigned LoanBanks  = 18;
+  localparam int unsigned LoanRowW   = 8;
+  localparam int unsigned LoanWordW  = 32;
+  localparam int unsigned BankTable  = 0;   // g even, g odd, position even, position odd
+  localparam int unsigned BankGrid   = 4;   // two grid pairs
+  localparam int unsigned BankScr    = 8;   // three scratch pairs
+  localparam int unsigned BankHold   = 14;  // snapshot holds, one per record
+  localparam int unsigned AngBanks   = 14;  // banks 0 to 13 belong to eu_ang
+  localparam int unsigned HoldBanks  = 4;   // banks 14 to 17 belong to eu_det
+
+  typedef struct packed {
+    logic                 req;
+    logic                 we;
+    logic [LoanRowW-1:0]  addr;
+    logic [LoanWordW-1:0] wdata;
+  } bank_req_t;
+
+  // ===========================================================================
   // Record flags (word 0 of a detection record)
   // ===========================================================================
 
@@ -430,6 +524,9 @@ package eu_pkg;
   localparam int unsigned RecFlagRange   = 29;
   localparam int unsigned RecFlagEdge    = 30;
   localparam int unsigned RecFlagSnap    = 31;
+  localparam int unsigned RecBytes       = 16;
+  localparam int unsigned RecBytesAng    = 32;
+  localparam int unsigned RecAngValid    = 31;  // bit of record word 4
 
   // ===========================================================================
   // Register offsets
@@ -450,13 +547,14 @@ package eu_pkg;
   localparam logic [ApbAddrW-1:0] RegErrAddrHi  = 12'h030;
   localparam logic [ApbAddrW-1:0] RegErrInfo    = 12'h034;
   localparam logic [ApbAddrW-1:0] RegJobCount   = 12'h038;
+  localparam logic [ApbAddrW-1:0] RegDescSize   = 12'h03C;
   localparam logic [ApbAddrW-1:0] RegPerfSamp   = 12'h040;
   localparam logic [ApbAddrW-1:0] RegPerfSpan   = 12'h044;
   localparam logic [ApbAddrW-1:0] RegPerfStall  = 12'h048;
   localparam logic [ApbAddrW-1:0] RegPerfJob    = 12'h04C;
 
   localparam logic [31:0] IdValue      = 32'h4555_5250;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
 
   localparam int unsigned RingIdxW  = 12;
   localparam int unsigned RingSizeW = 13;
@@ -540,6 +638,13 @@ package eu_pkg;
     c.snap_base         = {w_hi1[7:0], desc_word(raw, DwSnapBase)};
     c.snap_stride       = desc_word(raw, DwSnapStr);
     c.win_base          = {w_hi1[15:8], desc_word(raw, DwWinBase)};
+    c.ang_en            = w_ctrl[CtrlAngEn];
+    c.a_log2            = desc_word(raw, DwAng)[2:0];
+    c.rows              = desc_word(raw, DwAng)[8:4];
+    c.e_log2            = desc_word(raw, DwAng)[14:12];
+    c.az_scale          = desc_word(raw, DwAng)[22:16];
+    c.el_scale          = desc_word(raw, DwAng)[28:24];
+    c.tbl_base          = {desc_word(raw, DwTblBaseHi)[7:0], desc_word(raw, DwTblBase)};
     return c;
   endfunction
 

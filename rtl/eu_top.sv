@@ -2,6 +2,8 @@
 // eu_top.sv : Eupen-RSP radar detection block
 // =============================================================================
 
+`include "eu_assert.svh"
+
 module eu_top
   import eu_pkg::*;
 (
@@ -106,6 +108,23 @@ module eu_top
   logic                  det_busy;
 
   // ===========================================================================
+  // Angle estimation and the lent accumulator banks
+  // ===========================================================================
+
+  logic                                     loan;
+  logic                                     ang_start;
+  logic                                     ang_busy;
+  logic      [  SatCntW-1:0]                ang_sat;
+  logic                                     smp_valid;
+  logic                                     smp_ready;
+  ang_smp_t                                 smp;
+  logic                                     res_valid;
+  logic                                     res_ready;
+  ang_res_t                                 res;
+  bank_req_t [LoanBanks-1:0]                loan_req;
+  logic      [LoanBanks-1:0][LoanWordW-1:0] loan_rdata;
+
+  // ===========================================================================
   // Read engine clients
   // ===========================================================================
 
@@ -119,6 +138,21 @@ module eu_top
   rd_beat_t                 rd_data;
   logic                     rd_err_valid;
   axi_err_t                 rd_err;
+
+  // The window client carries the window table in the Doppler pass and the
+  // channel table in the range pass
+  logic                     win_cmd_valid;
+  logic                     win_cmd_ready;
+  rd_cmd_t                  win_cmd;
+  logic                     win_rsv_valid;
+  logic                     win_rsv_ready;
+  logic                     win_data_valid;
+  logic                     tbl_cmd_valid;
+  logic                     tbl_cmd_ready;
+  rd_cmd_t                  tbl_cmd;
+  logic                     tbl_rsv_valid;
+  logic                     tbl_rsv_ready;
+  logic                     tbl_data_valid;
 
   // ===========================================================================
   // Write engine clients
@@ -179,7 +213,39 @@ module eu_top
   assign nci_cfe_ready = ~range_pass & cfe_in_ready;
 
   assign units_idle = rd_idle & wr_idle & ~ct_busy & ~fft_busy & ~nci_busy & ~cfe_busy
-                    & ~thr_busy & ~pk_busy & ~det_busy;
+                    & ~thr_busy & ~pk_busy & ~det_busy & ~ang_busy;
+
+  // ===========================================================================
+  // Window client, by pass
+  // ===========================================================================
+
+  assign rd_cmd_valid[RdWindow] = range_pass ? tbl_cmd_valid : win_cmd_valid;
+  assign rd_cmd[RdWindow]       = range_pass ? tbl_cmd : win_cmd;
+  assign rd_rsv_ready[RdWindow] = range_pass ? tbl_rsv_ready : win_rsv_ready;
+  assign win_cmd_ready          = ~range_pass & rd_cmd_ready[RdWindow];
+  assign win_rsv_valid          = ~range_pass & rd_rsv_valid[RdWindow];
+  assign win_data_valid         = ~range_pass & rd_data_valid[RdWindow];
+  assign tbl_cmd_ready          = range_pass & rd_cmd_ready[RdWindow];
+  assign tbl_rsv_valid          = range_pass & rd_rsv_valid[RdWindow];
+  assign tbl_data_valid         = range_pass & rd_data_valid[RdWindow];
+
+  `EU_ASSERT(window_load_outside_range, win_cmd_valid |-> !range_pass)
+  `EU_ASSERT(table_load_in_range, tbl_cmd_valid |-> range_pass)
+  `EU_ASSERT(window_client_idle_at_switch, (range_pass != $past(range_pass)) |-> rd_idle)
+
+  // ===========================================================================
+  // Lent banks: 0 to AngBanks-1 to eu_ang, the snapshot holds to eu_det
+  // ===========================================================================
+
+  bank_req_t [ AngBanks-1:0]                ang_bank_req;
+  bank_req_t [HoldBanks-1:0]                hold_req;
+  logic      [ AngBanks-1:0][LoanWordW-1:0] ang_bank_rdata;
+  logic      [HoldBanks-1:0][LoanWordW-1:0] hold_rdata;
+
+  assign loan_req[BankTable+:AngBanks] = ang_bank_req;
+  assign loan_req[BankHold+:HoldBanks] = hold_req;
+  assign ang_bank_rdata                = loan_rdata[BankTable+:AngBanks];
+  assign hold_rdata                    = loan_rdata[BankHold+:HoldBanks];
 
   // ===========================================================================
   // Job control, registers and ring
@@ -232,8 +298,12 @@ module eu_top
     .units_idle_i      (units_idle),
     .rd_idle_i         (rd_idle),
     .wr_idle_i         (wr_idle),
+    .loan_o            (loan),
+    .ang_start_o       (ang_start),
+    .ang_busy_i        (ang_busy),
     .fft_sat_i         (fft_sat),
     .nci_sat_i         (nci_sat),
+    .ang_sat_i         (ang_sat),
     .rec_count_i       (rec_count),
     .dropped_i         (dropped),
     .overflow_i        (overflow),
@@ -358,13 +428,13 @@ module eu_top
     .win_start_i       (win_start),
     .win_done_o        (win_done),
     .flush_i           (flush),
-    .win_cmd_valid_o   (rd_cmd_valid[RdWindow]),
-    .win_cmd_ready_i   (rd_cmd_ready[RdWindow]),
-    .win_cmd_o         (rd_cmd[RdWindow]),
-    .win_rsv_valid_i   (rd_rsv_valid[RdWindow]),
-    .win_rsv_ready_o   (rd_rsv_ready[RdWindow]),
+    .win_cmd_valid_o   (win_cmd_valid),
+    .win_cmd_ready_i   (win_cmd_ready),
+    .win_cmd_o         (win_cmd),
+    .win_rsv_valid_i   (win_rsv_valid),
+    .win_rsv_ready_o   (win_rsv_ready),
     .win_rsv_i         (rd_rsv[RdWindow]),
-    .win_data_valid_i  (rd_data_valid[RdWindow]),
+    .win_data_valid_i  (win_data_valid),
     .win_data_i        (rd_data),
     .in_valid_i        (fft_in_valid),
     .in_ready_o        (fft_in_ready),
@@ -416,7 +486,10 @@ module eu_top
     .done_o          (dop_done),
     .sat_count_o     (nci_sat),
     .stall_o         (dcfar_stall),
-    .busy_o          (nci_busy)
+    .busy_o          (nci_busy),
+    .loan_i          (loan),
+    .loan_req_i      (loan_req),
+    .loan_rdata_o    (loan_rdata)
   );
 
   // ===========================================================================
@@ -501,6 +574,7 @@ module eu_top
     .job_start_i      (job_start),
     .start_i          (rng_start),
     .flush_i          (flush),
+    .loan_i           (loan),
     .det_valid_i      (det_valid),
     .det_ready_o      (det_ready),
     .det_i            (det),
@@ -512,6 +586,14 @@ module eu_top
     .rsv_i            (rd_rsv[RdGather]),
     .data_valid_i     (rd_data_valid[RdGather]),
     .data_i           (rd_data),
+    .smp_valid_o      (smp_valid),
+    .smp_ready_i      (smp_ready),
+    .smp_o            (smp),
+    .res_valid_i      (res_valid),
+    .res_ready_o      (res_ready),
+    .res_i            (res),
+    .hold_req_o       (hold_req),
+    .hold_rdata_i     (hold_rdata),
     .wr_cmd_valid_o   (wr_cmd_valid[WrDet]),
     .wr_cmd_ready_i   (wr_cmd_ready[WrDet]),
     .wr_cmd_o         (wr_cmd[WrDet]),
@@ -525,6 +607,38 @@ module eu_top
     .dropped_o        (dropped),
     .overflow_o       (overflow),
     .busy_o           (det_busy)
+  );
+
+  // ===========================================================================
+  // Angle estimation
+  // ===========================================================================
+
+  eu_ang u_ang (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg),
+    .job_start_i      (job_start),
+    .start_i          (ang_start),
+    .flush_i          (flush),
+    .loan_i           (loan),
+    .tbl_cmd_valid_o  (tbl_cmd_valid),
+    .tbl_cmd_ready_i  (tbl_cmd_ready),
+    .tbl_cmd_o        (tbl_cmd),
+    .tbl_rsv_valid_i  (tbl_rsv_valid),
+    .tbl_rsv_ready_o  (tbl_rsv_ready),
+    .tbl_rsv_i        (rd_rsv[RdWindow]),
+    .tbl_data_valid_i (tbl_data_valid),
+    .tbl_data_i       (rd_data),
+    .smp_valid_i      (smp_valid),
+    .smp_ready_o      (smp_ready),
+    .smp_i            (smp),
+    .res_valid_o      (res_valid),
+    .res_ready_i      (res_ready),
+    .res_o            (res),
+    .bank_req_o       (ang_bank_req),
+    .bank_rdata_i     (ang_bank_rdata),
+    .sat_count_o      (ang_sat),
+    .busy_o           (ang_busy)
   );
 
 endmodule

@@ -11,7 +11,7 @@ import sys
 
 SRAM_LIMIT_BITS = 704 * 1024
 CELL_LIMIT_UM2 = 40000.0
-UNITS = ['job', 'rd', 'wr', 'ct', 'fft', 'nci', 'cfe', 'thr', 'pk', 'det']
+UNITS = ['job', 'rd', 'wr', 'ct', 'fft', 'nci', 'cfe', 'thr', 'pk', 'det', 'ang']
 
 CELL_RE = re.compile(r'^\s*cell\s*\(\s*"?([\w$]+)"?\s*\)')
 AREA_RE = re.compile(r'^\s*area\s*:\s*([0-9.eE+-]+)')
