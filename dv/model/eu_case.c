@@ -32,6 +32,7 @@ typedef struct {
   uint64_t base;
   unsigned size;
   unsigned count;
+  unsigned desc_bytes;
 } ring_t;
 
 typedef struct {
@@ -174,16 +175,37 @@ static uint64_t alloc(uint64_t size) {
   return base;
 }
 
-static void new_ring(unsigned phase, unsigned size) {
-  S.ring[phase].base  = round_up(alloc((uint64_t)size * EU_DESC_BYTES + 128), 128);
-  S.ring[phase].size  = size;
-  S.ring[phase].count = 0;
-  S.next              = S.ring[phase].base + (uint64_t)size * EU_DESC_BYTES + 4096;
+/* A ring of 256-byte descriptors has the testbench write DESC_SIZE first */
+static void new_ring_sized(unsigned phase, unsigned size, unsigned bytes) {
+  char key[24];
+  S.ring[phase].base       = round_up(alloc((uint64_t)size * bytes + 128), 128);
+  S.ring[phase].size       = size;
+  S.ring[phase].count      = 0;
+  S.ring[phase].desc_bytes = bytes;
+  S.next                   = S.ring[phase].base + (uint64_t)size * bytes + 4096;
   if (phase + 1 > S.phases) S.phases = phase + 1;
+  snprintf(key, sizeof(key), "desc_size%u", phase);
+  if (bytes != EU_DESC_SIZE_SMALL) set_knob(key, bytes);
+}
+
+static void new_ring(unsigned phase, unsigned size) {
+  new_ring_sized(phase, size, EU_DESC_SIZE_SMALL);
 }
 
 static uint64_t slot_addr(unsigned phase, unsigned n) {
-  return S.ring[phase].base + (uint64_t)EU_DESC_BYTES * (n % S.ring[phase].size);
+  return S.ring[phase].base + (uint64_t)S.ring[phase].desc_bytes * (n % S.ring[phase].size);
+}
+
+static unsigned desc_bytes(const eu_desc_t *d) {
+  return d->desc_size == EU_DESC_SIZE_LARGE ? EU_DESC_SIZE_LARGE : EU_DESC_SIZE_SMALL;
+}
+
+/* Bytes of the descriptor fetch and of one record */
+static unsigned fetch_bytes(const eu_desc_t *d) {
+  return desc_bytes(d) == EU_DESC_SIZE_LARGE ? 144 : 96;
+}
+static unsigned rec_bytes(const eu_desc_t *d) {
+  return d->ang_en ? EU_REC_BYTES_ANG : EU_REC_BYTES;
 }
 
 static unsigned dsize(const eu_desc_t *d) { return 1u << d->log2d; }
@@ -287,10 +309,13 @@ static void place(eu_desc_t *d, const layout_t *l) {
   d->win_base    = alloc(2ull * n);
 }
 
+/* The status words of a 256-byte descriptor keep the fill pattern */
 static void write_desc(uint64_t addr, const eu_desc_t *d) {
-  uint32_t w[EU_DESC_WORDS];
+  uint32_t w[EU_DESC_WORDS_LARGE];
+  unsigned words = desc_bytes(d) == EU_DESC_SIZE_LARGE ? EU_DESC_WORDS_LARGE : EU_DESC_WORDS;
   eu_desc_encode(d, w);
-  for (unsigned i = 0; i < EU_DESC_WORDS; i++) eu_mem_wr32(S.init, addr + 4 * i, w[i]);
+  for (unsigned i = 0; i < words; i++)
+    if (i < EU_DESC_WORDS || i >= EU_DESC_BYTES / 4) eu_mem_wr32(S.init, addr + 4 * i, w[i]);
 }
 
 static unsigned add_job(unsigned phase, const eu_desc_t *d) {
@@ -301,6 +326,8 @@ static unsigned add_job(unsigned phase, const eu_desc_t *d) {
   j->slot      = n % S.ring[phase].size;
   j->desc_addr = slot_addr(phase, n);
   j->desc      = *d;
+  j->desc.desc_size = S.ring[phase].desc_bytes;
+  d            = &j->desc;
   write_desc(j->desc_addr, d);
   if (eu_desc_validate(d) == 0) {
     uint64_t tiles = (uint64_t)(d->range_count + 15) / 16;
@@ -1328,6 +1355,7 @@ static void case_abort_err(void) {
 #include "eu_case_review.c"
 #include "eu_case_cover.c"
 #include "eu_case_sweep.c"
+#include "eu_case_ang.c"
 
 typedef struct {
   const char *name;
@@ -1357,7 +1385,14 @@ static const case_entry_t cases[] = {
     {"abort_window", case_abort_window},
     {"range_cross", case_range_cross},     {"range_cross_both", case_range_cross_both},
     {"abort_states", case_abort_states},   {"snap_hold", case_snap_hold},
-    {"abort_sweep", case_abort_sweep},     {"err_last_write", case_err_last_write}};
+    {"abort_sweep", case_abort_sweep},     {"err_last_write", case_err_last_write},
+    {"ang_formats", case_ang_formats},     {"ang_grids", case_ang_grids},
+    {"ang_modes", case_ang_modes},         {"ang_table", case_ang_table},
+    {"ang_latency", case_ang_latency},     {"ang_errors", case_ang_errors},
+    {"ang_overflow", case_ang_overflow},   {"ang_reset", case_ang_reset},
+    {"ang_abort_sweep", case_ang_abort_sweep}, {"ang_random", case_ang_random},
+    {"ang_perf", case_ang_perf},           {"ang_perf_fixed", case_ang_perf_fixed},
+    {"ang_perf_wide", case_ang_perf_wide}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;
@@ -1410,6 +1445,9 @@ unsigned  eu_case_phases(void) { return S.phases; }
 uint64_t  eu_case_ring_base(unsigned phase) { return phase < S.phases ? S.ring[phase].base : 0; }
 unsigned  eu_case_ring_size(unsigned phase) { return phase < S.phases ? S.ring[phase].size : 0; }
 unsigned  eu_case_ring_count(unsigned phase) { return phase < S.phases ? S.ring[phase].count : 0; }
+unsigned  eu_case_ring_desc(unsigned phase) {
+  return phase < S.phases ? S.ring[phase].desc_bytes : EU_DESC_SIZE_SMALL;
+}
 eu_mem_t *eu_case_dut(void) { return S.dut; }
 eu_mem_t *eu_case_init(void) { return S.init; }
 
@@ -1489,7 +1527,8 @@ static void track_setup(void) {
       a->records    = d->rec_limit < MAX_TRACKED ? d->rec_limit : MAX_TRACKED;
       a->snap_beats = d->snap_en ? (4 * d->chan + 15) / 16 : 0;
       a->tracked    = !d->snap_en || d->snap_stride >= 16 * a->snap_beats;
-      if (spans_meet(d->rec_base, 16ull * a->records, d->snap_base, snap_span(d, a->records)))
+      if (spans_meet(d->rec_base, (uint64_t)rec_bytes(d) * a->records, d->snap_base,
+                     snap_span(d, a->records)))
         a->tracked = 0;
     }
   }
@@ -1505,9 +1544,10 @@ static void track_setup(void) {
           const eu_desc_t *x = &j->desc, *y = &k->desc;
           unsigned         rx = j->acked.records, ry = k->acked.records;
           if (k == j || !ry) continue;
-          if (spans_meet(x->rec_base, 16ull * rx, y->rec_base, 16ull * ry) ||
-              spans_meet(x->rec_base, 16ull * rx, y->snap_base, snap_span(y, ry)) ||
-              spans_meet(x->snap_base, snap_span(x, rx), y->rec_base, 16ull * ry) ||
+          uint64_t         bx = rec_bytes(x), by = rec_bytes(y);
+          if (spans_meet(x->rec_base, bx * rx, y->rec_base, by * ry) ||
+              spans_meet(x->rec_base, bx * rx, y->snap_base, snap_span(y, ry)) ||
+              spans_meet(x->snap_base, snap_span(x, rx), y->rec_base, by * ry) ||
               spans_meet(x->snap_base, snap_span(x, rx), y->snap_base, snap_span(y, ry)))
             j->acked.tracked = 0;
         }
@@ -1528,8 +1568,8 @@ static void acked_beat(job_t *j, uint64_t beat) {
   const eu_desc_t *d = &j->desc;
   acked_t         *a = &j->acked;
   uint64_t         off;
-  if (beat >= d->rec_base && (off = beat - d->rec_base) < 16ull * a->records) {
-    a->record[off / 16] = 1;
+  if (beat >= d->rec_base && (off = beat - d->rec_base) < (uint64_t)rec_bytes(d) * a->records) {
+    a->record[off / rec_bytes(d)] |= (uint8_t)(1u << (off % rec_bytes(d) / 16));
     return;
   }
   if (d->snap_en && beat >= d->snap_base && (off = beat - d->snap_base) < snap_span(d, a->records)) {
@@ -1548,7 +1588,7 @@ void eu_case_acked(long long bus_addr, int beats, int resp) {
       const eu_desc_t *d = &j->desc;
       if (!j->acked.tracked) continue;
       uint64_t end = addr + 16ull * (unsigned)beats;
-      if (!spans_meet(addr, end - addr, d->rec_base, 16ull * j->acked.records) &&
+      if (!spans_meet(addr, end - addr, d->rec_base, (uint64_t)rec_bytes(d) * j->acked.records) &&
           !spans_meet(addr, end - addr, d->snap_base, snap_span(d, j->acked.records)))
         continue;
       for (uint64_t b = addr; b < end; b += 16) acked_beat(j, b);
@@ -1562,9 +1602,10 @@ void eu_case_acked(long long bus_addr, int beats, int resp) {
 static int64_t acked_prefix(const job_t *j) {
   const acked_t *a    = &j->acked;
   uint64_t       full = a->snap_beats >= 64 ? ~0ull : (1ull << a->snap_beats) - 1;
+  unsigned       beats = (1u << (rec_bytes(&j->desc) / 16)) - 1;
   if (!a->tracked) return -1;
   for (unsigned i = 0; i < a->records; i++)
-    if (!a->record[i] || (a->snapshot[i] & full) != full) return i;
+    if (a->record[i] != beats || (a->snapshot[i] & full) != full) return i;
   return a->records < j->desc.rec_limit ? -1 : (int64_t)a->records;
 }
 
@@ -1597,6 +1638,8 @@ int eu_case_classify(uint64_t addr, int write) {
       else if (in_span(addr, j->desc_addr + EU_CPL_WORD, j->desc_addr + EU_DESC_BYTES) && write)
         tag = EU_ACC_CPL;
       else if (eu_desc_validate(d) != 0) continue;
+      else if (!write && d->ang_en && in_span(addr, d->tbl_base, d->tbl_base + 8 * (c + 1)))
+        tag = EU_ACC_TBL;
       else if (!write && in_span(addr, d->win_base, d->win_base + 2 * dn)) tag = EU_ACC_WIN;
       else if (!write && in_span(addr, d->cube_base + 4 * rs,
                                  d->cube_base + c * d->cube_chan_stride +
@@ -1607,7 +1650,7 @@ int eu_case_classify(uint64_t addr, int write) {
         tag = write ? EU_ACC_DC : EU_ACC_GATHER;
       else if (in_span(addr, d->pm_base + 4 * rs, d->pm_base + (dn - 1) * d->pm_row_stride + 4 * re))
         tag = write ? EU_ACC_PM_WR : EU_ACC_PM_RD;
-      else if (write && in_span(addr, d->rec_base, d->rec_base + 16ull * d->rec_limit))
+      else if (write && in_span(addr, d->rec_base, d->rec_base + (uint64_t)rec_bytes(d) * d->rec_limit))
         tag = EU_ACC_REC;
       else if (write && d->snap_en &&
                in_span(addr, d->snap_base, d->snap_base + (uint64_t)d->snap_stride * d->rec_limit))
@@ -1686,7 +1729,7 @@ static void mask_doppler_outputs(const eu_desc_t *d) {
 
 static void mask_records(const eu_desc_t *d, uint32_t from, uint32_t to) {
   for (uint32_t i = from; i < to; i++) {
-    mask_range(d->rec_base + 16ull * i, 16);
+    mask_range(d->rec_base + (uint64_t)rec_bytes(d) * i, rec_bytes(d));
     if (d->snap_en) mask_range(d->snap_base + (uint64_t)i * d->snap_stride, 4ull * d->chan);
   }
 }
@@ -1782,7 +1825,8 @@ static void job_expect(job_t *j) {
   /* fetch error */
   for (unsigned i = 0; i < S.injects; i++) {
     inject_t *in = &S.inj[i];
-    if (!in->write && !in->model_fired && in->addr >= j->desc_addr && in->addr < j->desc_addr + 96) {
+    if (!in->write && !in->model_fired && in->addr >= j->desc_addr &&
+        in->addr < j->desc_addr + fetch_bytes(d)) {
       in->model_fired = 1;
       in->tag         = EU_ACC_FETCH;
       memset(&res, 0, sizeof(res));
@@ -1815,7 +1859,7 @@ static void job_expect(job_t *j) {
     before = eu_mem_new(EU_FILL_PATTERN);
     eu_mem_copy(before, S.exp);
   }
-  eu_model_job(S.exp, j->desc_addr, EU_PASS_BOTH, &res, model_access, &t);
+  eu_model_job_size(S.exp, j->desc_addr, desc_bytes(d), EU_PASS_BOTH, &res, model_access, &t);
   code = res.rule ? EU_CODE_CONFIG : EU_CODE_OK;
 
   int prefix_only = 0;
@@ -1832,13 +1876,18 @@ static void job_expect(job_t *j) {
         /* the range pass never starts */
         if (d->pass & EU_PASS_RANGE) {
           eu_mem_copy(S.exp, before);
-          eu_model_job(S.exp, j->desc_addr, EU_PASS_DOPPLER, &res, model_access, &t);
+          eu_model_job_size(S.exp, j->desc_addr, desc_bytes(d), EU_PASS_DOPPLER, &res,
+                            model_access, &t);
         }
         mask_doppler_outputs(d);
         res.records = 0;
         break;
       case EU_ACC_PM_RD:
         prefix_only = 1;
+        break;
+      case EU_ACC_TBL:
+        /* no record can be written before the table is loaded */
+        res.records = early_count(j, 0, res.records);
         break;
       default:
         res.records = early_count(j, in->index, res.records);
@@ -1880,6 +1929,7 @@ static void job_expect(job_t *j) {
              "timing dependent and masked\n", j->slot, code);
       mask_range(j->desc_addr + EU_CPL_WORD + 1, 1);
       mask_range(j->desc_addr + EU_CPL_WORD + 0x08, 12);
+      if (d->ang_en) mask_range(j->desc_addr + EU_CPL_ANG_SAT, 4);
     }
   }
   if (d->irq_en) S.exp_irq |= EU_IRQ_DONE;
@@ -1891,9 +1941,17 @@ static void expect_all(void) {
   eu_mem_copy(S.exp, S.init);
   eu_mem_clear(S.mask);
   for (unsigned i = 0; i < S.injects; i++) S.inj[i].model_fired = 0;
+  /* the interrupt causes and JOB_COUNT start again only after a reset */
+  S.exp_irq  = 0;
+  S.exp_jobs = 0;
   for (unsigned p = 0; p < S.phases; p++) {
-    S.exp_irq  = 0;
-    S.exp_jobs = S.ring[p].count;
+    for (unsigned n = 0; p > 0 && n < S.ring[p - 1].count; n++) {
+      if (S.job[p - 1][n].note == EU_NOTE_RESET) {
+        S.exp_irq  = 0;
+        S.exp_jobs = 0;
+      }
+    }
+    S.exp_jobs += S.ring[p].count;
     for (unsigned n = 0; n < S.ring[p].count; n++) job_expect(&S.job[p][n]);
   }
 }
@@ -1917,7 +1975,7 @@ static void classify(uint64_t addr, char *out, size_t len) {
       const eu_desc_t *d = &j->desc;
       unsigned         dn = dsize(d) <= 512 ? dsize(d) : 512;
       uint64_t         i, rest;
-      if (addr >= j->desc_addr && addr < j->desc_addr + EU_DESC_BYTES) {
+      if (addr >= j->desc_addr && addr < j->desc_addr + desc_bytes(d)) {
         unsigned off = (unsigned)(addr - j->desc_addr);
         if (off >= EU_CPL_WORD)
           snprintf(out, len, "status word 0x%02X of descriptor %u (phase %d)", off & ~3u, j->slot, p);
@@ -1927,7 +1985,7 @@ static void classify(uint64_t addr, char *out, size_t len) {
       }
       if (eu_desc_validate(d) != 0) continue;
       if ((d->pass & EU_PASS_RANGE) && addr >= d->rec_base &&
-          solve(addr - d->rec_base, 16, d->rec_limit, &i, &rest)) {
+          solve(addr - d->rec_base, rec_bytes(d), d->rec_limit, &i, &rest)) {
         snprintf(out, len, "record %llu word %llu of descriptor %u", (unsigned long long)i,
                  (unsigned long long)(rest / 4), j->slot);
         return;

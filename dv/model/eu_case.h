@@ -34,6 +34,7 @@ unsigned    eu_case_phases(void);
 uint64_t    eu_case_ring_base(unsigned phase);
 unsigned    eu_case_ring_size(unsigned phase);
 unsigned    eu_case_ring_count(unsigned phase);
+unsigned    eu_case_ring_desc(unsigned phase);
 int64_t     eu_case_knob(const char *key);
 
 eu_mem_t   *eu_case_dut(void);

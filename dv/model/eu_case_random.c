@@ -878,7 +878,8 @@ static void case_random(void) {
     unit[units][0] = slots, unit[units++][1] = 1;
     ADD_SLOT(ROLE_INVALID, -1, v);
   }
-  for (int c = 0; c < EU_ACC_TAGS; c++) {
+  /* The channel table is read only with ANG_EN, which ang_random draws */
+  for (int c = 0; c < EU_ACC_TBL; c++) {
     /* a fetch or completion error lands on an invalid descriptor half the time */
     if ((c == EU_ACC_FETCH || c == EU_ACC_CPL) && chance(50)) {
       unsigned k = pick(RAND_RULES);

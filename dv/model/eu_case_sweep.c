@@ -11,6 +11,7 @@
 #define SWEEP_CPL   3 /* cycles after the last record address */
 #define SWEEP_PASS  4 /* cycles after the fetch address, around the pass change */
 #define SWEEP_ERR   5 /* error responses on the last record writes */
+#define SWEEP_RANGE 6 /* evenly spread from the first row read to the last record */
 
 /* An ABORT whose APB handshake falls in the last four cycles before the
  * completion write appears on AW or W may be taken or ignored, because the
@@ -37,6 +38,7 @@
 #define SWEEP_PASS_STEPS  24
 #define SWEEP_ERR_STEPS   8
 #define SWEEP_ERR_SINGLE  2
+#define SWEEP_RANGE_STEPS 36
 
 static struct {
   unsigned kind[MAX_JOBS];
@@ -80,7 +82,7 @@ static eu_desc_t sweep_copy(const eu_desc_t *t) {
   a           = (t->pm_base + (4ull * lo & ~15ull)) & EU_MEM_ADDR_MASK;
   d.pm_base   = (move_area(a, (uint64_t)t->pm_row_stride * dsize(t) + 32, 0) - (4ull * lo & ~15ull)) &
               EU_MEM_ADDR_MASK;
-  d.rec_base  = move_area(t->rec_base, 16ull * (t->rec_limit + 1), 0);
+  d.rec_base  = move_area(t->rec_base, (uint64_t)rec_bytes(t) * (t->rec_limit + 1), 0);
   d.snap_base = move_area(t->snap_base, (uint64_t)t->snap_stride * (t->rec_limit + 1), 0);
   d.win_base  = move_area(t->win_base, 2ull * dsize(t), 1);
   return d;
@@ -209,7 +211,7 @@ static void sweep_judge(unsigned n) {
     /* every issued record write completes in the flush, so the count is
      * every record written, and all of them once the last was answered */
     j->plan = EU_PLAN_RANGE;
-    if ((uint64_t)count * 4 != j->words[EU_ACC_REC])
+    if ((uint64_t)count * rec_bytes(&j->desc) / 4 != j->words[EU_ACC_REC])
       sweep_fail(n, "REC_COUNT is not the number of records written");
     if (e[EV_SWEEP_LAST_B] >= 0 && at > e[EV_SWEEP_LAST_B] && count != W.records)
       sweep_fail(n, "REC_COUNT short after every record was answered");
@@ -232,6 +234,7 @@ int eu_sweep_steps(int kind) {
     case SWEEP_CPL: return SWEEP_CPL_STEPS;
     case SWEEP_PASS: return SWEEP_PASS_STEPS;
     case SWEEP_ERR: return SWEEP_ERR_STEPS;
+    case SWEEP_RANGE: return SWEEP_RANGE_STEPS;
     default: return 0;
   }
 }
@@ -252,7 +255,8 @@ int eu_sweep_resolve(void) {
 /* Table of every swept descriptor once the images were compared */
 static int post_sweep(void) {
   unsigned landed[8] = {0}, took = 0;
-  static const char *const kinds[] = {"clean", "fetch", "mid", "completion", "pass"};
+  static const char *const kinds[] = {"clean", "fetch", "mid", "completion", "pass", "error",
+                                      "range"};
   if (S.ring[0].count == 0 || W.seen[1] == 0) {
     printf("NOTE: no bus run, the sweep checks of %s are skipped\n", S.name);
     return 0;
@@ -276,8 +280,10 @@ static int post_sweep(void) {
            (long long)(e[EV_SWEEP_ABORT] - e[EV_SWEEP_CPL_ISSUE]), W.outcome[n], sweep_code(n),
            eu_mem_rd32(S.dut, S.job[0][n].desc_addr + EU_CPL_REC_COUNT));
   }
-  printf("sweep: %u fetch, %u mid, %u pass and %u completion steps, %u ended with ABORTED\n",
-         landed[SWEEP_FETCH], landed[SWEEP_MID], landed[SWEEP_PASS], landed[SWEEP_CPL], took);
+  printf("sweep: %u fetch, %u mid, %u pass, %u range and %u completion steps, %u ended with "
+         "ABORTED\n",
+         landed[SWEEP_FETCH], landed[SWEEP_MID], landed[SWEEP_PASS], landed[SWEEP_RANGE],
+         landed[SWEEP_CPL], took);
   return 0;
 }
 

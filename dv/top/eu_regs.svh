@@ -24,6 +24,7 @@ localparam logic [11:0] RegErrAddrLo   = 12'h02C;
 localparam logic [11:0] RegErrAddrHi   = 12'h030;
 localparam logic [11:0] RegErrInfo     = 12'h034;
 localparam logic [11:0] RegJobCount    = 12'h038;
+localparam logic [11:0] RegDescSize    = 12'h03C;
 localparam logic [11:0] RegPerfSamples = 12'h040;
 localparam logic [11:0] RegPerfSpan    = 12'h044;
 localparam logic [11:0] RegPerfStall   = 12'h048;
@@ -34,7 +35,11 @@ localparam logic [11:0] RegPerfJob     = 12'h04C;
 // =============================================================================
 
 localparam logic [31:0] IdValue        = 32'h4555_5250;
-localparam logic [31:0] VersionValue   = 32'h0001_0000;
+localparam logic [31:0] VersionValue   = 32'h0001_0001;
+localparam logic [15:0] VersionMajor   = 16'h0001;
+
+localparam logic [31:0] DescSizeSmall  = 32'd128;
+localparam logic [31:0] DescSizeLarge  = 32'd256;
 
 localparam logic [31:0] CtrlEnable     = 32'h0000_0001;
 localparam logic [31:0] CtrlAbort      = 32'h0000_0002;

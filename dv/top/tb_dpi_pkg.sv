@@ -116,6 +116,7 @@ package tb_dpi_pkg;
   localparam int AccSnap = 7;
   localparam int AccRec = 8;
   localparam int AccCpl = 9;
-  localparam int AccTags = 10;
+  localparam int AccTbl = 10;
+  localparam int AccTags = 11;
 
 endpackage

@@ -20,6 +20,7 @@
   localparam int SweepCpl = 3;
   localparam int SweepPass = 4;
   localparam int SweepErr = 5;
+  localparam int SweepRange = 6;
   localparam int SweepErrSingle = 2;
 
   localparam int EvSweepAbort = 0;
@@ -159,8 +160,8 @@
   // Placement
   // ===========================================================================
 
-  longint sweep_lo  [SweepErr+1];
-  longint sweep_step[SweepErr+1];
+  longint sweep_lo  [SweepRange+1];
+  longint sweep_step[SweepRange+1];
 
   // ABORT write with its handshake in cycle target
   task automatic sweep_abort(input int n, input longint target, input string what);
@@ -189,7 +190,7 @@
         sweep_abort(n, cpl_aw_at[n-1] + offset,
                     $sformatf("%0d cycles after the previous completion address", offset));
       end
-      SweepMid, SweepPass: begin
+      SweepMid, SweepPass, SweepRange: begin
         while (sweep_ev[n][EvSweepFetch] < 0) @(posedge clk);
         sweep_abort(n, sweep_ev[n][EvSweepFetch] + offset,
                     $sformatf("%0d cycles after the fetch address", offset));
@@ -242,6 +243,12 @@
   // Windows
   // ===========================================================================
 
+  // Steps of one kind in the ring
+  function automatic bit sweep_uses(input int kind);
+    for (int n = 0; n < eu_dpi_ring_count(0); n++) if (eu_sweep_step(n) >> 16 == kind) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Offsets of each step from its anchor, from the clean run of descriptor
   // ref behind descriptor ref - 1
   function automatic void sweep_windows(input int ref_n);
@@ -263,7 +270,8 @@
     hi = longint'(win_first_ar[ref_n]) - cpl_aw_at[ref_n-1] + 3;
     $display("sweep fetch window: %0d to %0d cycles after the previous completion address",
              sweep_lo[SweepFetch], hi);
-    if (sweep_lo[SweepFetch] < 3 || hi - sweep_lo[SweepFetch] + 1 > eu_sweep_steps(SweepFetch))
+    if (sweep_uses(SweepFetch) &&
+        (sweep_lo[SweepFetch] < 3 || hi - sweep_lo[SweepFetch] + 1 > eu_sweep_steps(SweepFetch)))
       fail($sformatf("fetch window of %0d cycles from %0d does not fit %0d steps",
                      hi - sweep_lo[SweepFetch] + 1, sweep_lo[SweepFetch],
                      eu_sweep_steps(SweepFetch)));
@@ -274,17 +282,26 @@
     sweep_step[SweepMid] = (hi - sweep_lo[SweepMid]) / eu_sweep_steps(SweepMid);
     $display("sweep middle: from %0d cycles after the fetch address in steps of %0d",
              sweep_lo[SweepMid], sweep_step[SweepMid]);
-    if (sweep_step[SweepMid] < 1) fail("no room for the middle steps");
+    if (sweep_uses(SweepMid) && sweep_step[SweepMid] < 1) fail("no room for the middle steps");
 
     // from before the last Doppler-pass response to past the first row read
     sweep_lo[SweepPass]   = sweep_ev[ref_n][EvSweepDoppler] - 12 - sweep_ev[ref_n][EvSweepFetch];
     sweep_step[SweepPass] = 1;
     hi = row_ar_at[ref_n] + 3 - sweep_ev[ref_n][EvSweepFetch];
     $display("sweep pass window: %0d to %0d cycles after the fetch address", sweep_lo[SweepPass], hi);
-    if (sweep_ev[ref_n][EvSweepDoppler] < 0 || row_ar_at[ref_n] < 0 ||
-        hi - sweep_lo[SweepPass] + 1 > eu_sweep_steps(SweepPass))
+    if (sweep_uses(SweepPass) && (sweep_ev[ref_n][EvSweepDoppler] < 0 || row_ar_at[ref_n] < 0 ||
+                                  hi - sweep_lo[SweepPass] + 1 > eu_sweep_steps(SweepPass)))
       fail($sformatf("pass window of %0d cycles from %0d does not fit %0d steps",
                      hi - sweep_lo[SweepPass] + 1, sweep_lo[SweepPass], eu_sweep_steps(SweepPass)));
+
+    // from the first row read to the last record address, evenly
+    sweep_lo[SweepRange]   = row_ar_at[ref_n] - 4 - sweep_ev[ref_n][EvSweepFetch];
+    hi                     = rec_aw_at[ref_n] - sweep_ev[ref_n][EvSweepFetch];
+    sweep_step[SweepRange] = (hi - sweep_lo[SweepRange]) / eu_sweep_steps(SweepRange);
+    $display("sweep range pass: from %0d cycles after the fetch address in steps of %0d",
+             sweep_lo[SweepRange], sweep_step[SweepRange]);
+    if (sweep_uses(SweepRange) && (row_ar_at[ref_n] < 0 || sweep_step[SweepRange] < 1))
+      fail("no room for the range-pass steps");
 
     // from before the last record response and the completion to past its address
     reach = sweep_ev[ref_n][EvSweepCplIssue] - SweepCplReach;
@@ -295,8 +312,8 @@
     hi = sweep_ev[ref_n][EvSweepCplIssue] + SweepCplPast - rec_aw_at[ref_n];
     $display("sweep completion window: %0d to %0d cycles after the last record address",
              sweep_lo[SweepCpl], hi);
-    if (hi - sweep_lo[SweepCpl] + 1 > eu_sweep_steps(SweepCpl) ||
-        rec_aw_at[ref_n] + sweep_lo[SweepCpl] > rec_b_last[ref_n])
+    if (sweep_uses(SweepCpl) && (hi - sweep_lo[SweepCpl] + 1 > eu_sweep_steps(SweepCpl) ||
+                                 rec_aw_at[ref_n] + sweep_lo[SweepCpl] > rec_b_last[ref_n]))
       fail($sformatf("completion window of %0d cycles from %0d does not fit %0d steps",
                      hi - sweep_lo[SweepCpl] + 1, sweep_lo[SweepCpl], eu_sweep_steps(SweepCpl)));
   endfunction
@@ -326,7 +343,7 @@
       automatic int last = n;
       automatic longint unsigned started;
       if (kind == SweepClean && (next == SweepFetch || next == SweepMid || next == SweepCpl ||
-                                 next == SweepPass ||
+                                 next == SweepPass || next == SweepRange ||
                                  (n == 0 && next == SweepClean)))
         last = n + 1;
       @(posedge clk);

@@ -443,6 +443,7 @@ module tb_top
     pprot   <= '0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+    desc_size_now = DescSizeSmall;
     apb_read(RegId, value);
     if (value !== IdValue)
       fail($sformatf("ID read in the first cycle after reset gives %08h", value));
@@ -452,9 +453,22 @@ module tb_top
   // Ring handling
   // ===========================================================================
 
+  // DESC_SIZE as the block holds it. A ring of 128-byte descriptors is set
+  // up as a 1.0 driver does it, without writing DESC_SIZE, unless a ring of
+  // 256-byte descriptors ran before it.
+  logic [31:0] desc_size_now;
+
   task automatic setup_ring(input int phase);
-    longint base = eu_dpi_ring_base(phase);
-    int     size = eu_dpi_ring_size(phase);
+    longint      base = eu_dpi_ring_base(phase);
+    int          size = eu_dpi_ring_size(phase);
+    logic [31:0] want = 32'(eu_dpi_knob($sformatf("desc_size%0d", phase)));
+    if (want == 32'd0) want = DescSizeSmall;
+    if (want != desc_size_now) begin
+      apb_write(RegCtrl, 32'd0);
+      apb_write(RegDescSize, want);
+      apb_expect(RegDescSize, want, "DESC_SIZE");
+      desc_size_now = want;
+    end
     apb_write(RegRingSize, 32'(size));
     apb_write(RegRingBaseLo, base[31:0]);
     apb_write(RegRingBaseHi, {24'd0, base[39:32]});
@@ -1216,18 +1230,19 @@ module tb_top
   task automatic register_checks();
     logic [31:0] value;
     apb_expect(RegId, IdValue, "ID");
-    apb_expect(RegVersion, VersionValue, "VERSION");
+    apb_read(RegVersion, value);
+    if (value[31:16] !== VersionMajor) fail($sformatf("VERSION %08h, major not 1", value));
     apb_expect(RegStatus, 32'd0, "STATUS after reset");
     apb_expect(RegJobCount, 32'd0, "JOB_COUNT after reset");
     apb_expect(RegErrInfo, 32'd0, "ERR_INFO after reset");
     apb_expect(RegIrqStatus, 32'd0, "IRQ_STATUS after reset");
 
     // unmapped offsets
-    apb_read(12'h03C, value, 1'b1);
-    if (value !== 32'd0) fail("unmapped 03C does not read 0");
     apb_read(12'h050, value, 1'b1);
+    if (value !== 32'd0) fail("unmapped 050 does not read 0");
+    apb_read(12'h054, value, 1'b1);
     apb_read(12'hFFC, value, 1'b1);
-    apb_write(12'h03C, 32'hFFFF_FFFF, 1'b1);
+    apb_write(12'h054, 32'hFFFF_FFFF, 1'b1);
     apb_write(12'h800, 32'hFFFF_FFFF, 1'b1);
 
     // read-only registers ignore writes
@@ -1277,6 +1292,66 @@ module tb_top
     apb_write(RegCtrl, 32'd0);
   endtask
 
+  // DESC_SIZE and VERSION of release 1.1
+  task automatic desc_size_checks();
+    apb_expect(RegVersion, VersionValue, "VERSION");
+    apb_expect(RegDescSize, DescSizeSmall, "DESC_SIZE after reset");
+    apb_write(RegDescSize, 32'd192);
+    apb_expect(RegDescSize, DescSizeSmall, "DESC_SIZE after a write of 192");
+    apb_write(RegDescSize, 32'd0);
+    apb_expect(RegDescSize, DescSizeSmall, "DESC_SIZE after a write of 0");
+    apb_write(RegDescSize, DescSizeLarge);
+    apb_expect(RegDescSize, DescSizeLarge, "DESC_SIZE after a write of 256");
+    apb_write(RegDescSize, 32'd512);
+    apb_expect(RegDescSize, DescSizeLarge, "DESC_SIZE after a write of 512");
+
+    // the ring indices stay
+    apb_write(RegRingSize, 32'd8);
+    apb_write(RegProdIdx, 32'd5);
+    apb_write(RegDescSize, DescSizeSmall);
+    apb_expect(RegDescSize, DescSizeSmall, "DESC_SIZE back to 128");
+    apb_expect(RegProdIdx, 32'd5, "PROD_IDX after a DESC_SIZE write");
+    apb_expect(RegConsIdx, 32'd0, "CONS_IDX after a DESC_SIZE write");
+    apb_expect(RegRingSize, 32'd8, "RING_SIZE after a DESC_SIZE write");
+
+    // ignored while ENABLE is set, with no descriptor pending
+    apb_write(RegRingSize, 32'd16);
+    apb_write(RegCtrl, CtrlEnable);
+    apb_write(RegDescSize, DescSizeLarge);
+    apb_expect(RegDescSize, DescSizeSmall, "DESC_SIZE written while ENABLE");
+    apb_write(RegCtrl, 32'd0);
+    apb_expect(RegStatus, 32'd0, "STATUS after the DESC_SIZE checks");
+    desc_size_now = DescSizeSmall;
+  endtask
+
+  // DESC_SIZE written while a descriptor runs is ignored. ENABLE is cleared
+  // first, so BUSY seen after the write was also set during it.
+  task automatic desc_size_busy(input int phase);
+    logic [31:0] status;
+    logic [31:0] value;
+    apb_write(RegCtrl, 32'd0);
+    apb_write(RegDescSize, desc_size_now ^ 32'h180);
+    apb_read(RegStatus, status);
+    apb_read(RegDescSize, value);
+    if (status[0] && value !== desc_size_now)
+      fail($sformatf("DESC_SIZE written while BUSY reads %0d, expected %0d", value, desc_size_now));
+    if (!status[0]) begin
+      $display("NOTE: phase %0d was no longer BUSY at the DESC_SIZE write", phase);
+      apb_write(RegDescSize, desc_size_now);
+    end
+    apb_write(RegCtrl, CtrlEnable);
+  endtask
+
+  // Gather reads accepted, for a reset in the range pass of an angle job
+  longint unsigned gather_ars;
+
+  always @(posedge clk) begin
+    if (!rst_n) gather_ars <= 0;
+    else if (arvalid && arready && eu_dpi_knob("reset_gathers") != 0 &&
+             eu_dpi_classify(longint'(araddr), 0) % 16 == AccGather)
+      gather_ars <= gather_ars + 1;
+  end
+
   // ===========================================================================
   // Test
   // ===========================================================================
@@ -1313,8 +1388,10 @@ module tb_top
         "test %s seed %0d: %0d phases, budget %0d cycles, read latency %0d to %0d, stalls %0d%%",
         test, seed, phases, budget, rd_lat_min, rd_lat_max, stall_pct);
 
+    desc_size_now = DescSizeSmall;
     reset_block(8);
     if (eu_dpi_knob("apb_checks") != 0) register_checks();
+    if (eu_dpi_knob("desc_checks") != 0) desc_size_checks();
 
     for (int phase = 0; phase < phases; phase++) begin
       // A fresh clock edge for the first APB access of the phase (see run_steps)
@@ -1332,6 +1409,21 @@ module tb_top
         continue;
       end
       start_ring(phase);
+      if (eu_dpi_knob("desc_busy") != 0) desc_size_busy(phase);
+
+      // Reset in the range pass of an angle job, with gathers and angles in
+      // flight. DESC_SIZE returns to 128 and is written again for the rerun.
+      if (phase == 0 && eu_dpi_knob("reset_gathers") != 0) begin
+        wait (gather_ars >= longint'(eu_dpi_knob("reset_gathers")));
+        repeat (int'(eu_dpi_knob("reset_delay"))) @(posedge clk);
+        $display("reset at cycle %0d after %0d gather reads, with %0d writes and %0d reads outstanding",
+                 cycle, gather_ars, u_mem.wr_outstanding, u_mem.rd_outstanding);
+        @(posedge clk);
+        eu_dpi_note(phase, 0, NoteReset);
+        reset_block(4);
+        apb_expect(RegDescSize, DescSizeSmall, "DESC_SIZE after reset");
+        continue;
+      end
 
       // Reset in mid-job: the ring is run again from the start afterwards
       if (phase == 0 && eu_dpi_knob("reset_wbeats") != 0) begin

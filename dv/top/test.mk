@@ -12,7 +12,7 @@ MODEL_SRC    := dv/model/eu_mem.c dv/model/eu_model.c dv/model/eu_gen.c dv/model
                 dv/model/eu_case.c
 MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h dv/model/eu_case_corner.c \
                 dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c \
-                dv/model/eu_case_sweep.c
+                dv/model/eu_case_sweep.c dv/model/eu_case_ang.c
 MODEL_CFLAGS := -O2 -Wall -Wextra -Iinclude -Idv/model
 TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
 
@@ -102,6 +102,46 @@ TESTS += $(RANDOM_TESTS)
 $(RANDOM_TESTS): top_random_%: $(VERIF_OBJ)/Vtb_top
 	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=random +SEED=$* \
 	  +verilator+seed+$* +verilator+rand+reset+2 $(COV_RUN)
+
+# =============================================================================
+# Angle estimation
+# =============================================================================
+
+# Rings of 256-byte descriptors with ANG_EN, 32-byte records and channel
+# tables, each job compared with the model. make list-ang-tests names them.
+TOP_ANG_TESTS := ang_formats ang_grids ang_modes ang_table ang_latency ang_errors \
+                 ang_overflow ang_reset ang_abort_sweep ang_perf
+ANG_RANDOM_SEEDS := 1 2 3 4
+ANG_TESTS := $(addprefix top_,$(TOP_ANG_TESTS)) $(addprefix top_ang_random_,$(ANG_RANDOM_SEEDS))
+
+.PHONY: $(ANG_TESTS) list-ang-tests ang_perf
+
+TESTS += $(ANG_TESTS)
+
+$(addprefix top_,$(TOP_ANG_TESTS)): top_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)
+
+$(addprefix top_ang_random_,$(ANG_RANDOM_SEEDS)): top_ang_random_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=ang_random +SEED=$* \
+	  +verilator+seed+$* +verilator+rand+reset+2 $(COV_RUN)
+
+list-ang-tests:
+	@echo $(ANG_TESTS)
+
+# Cycles per detection of the range pass with ANG_EN and SNAP_EN against
+# SNAP_EN alone at C = 192: the requirements' memory model with a 4 x 64 grid
+# (limit +10%), then a fixed read latency of 120 and the 4 x 128 grid
+ANG_PERF_RUNS := ang_perf ang_perf_fixed ang_perf_wide
+
+.PHONY: $(addprefix top_,$(filter-out ang_perf,$(ANG_PERF_RUNS)))
+
+$(addprefix top_,$(filter-out ang_perf,$(ANG_PERF_RUNS))): top_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2
+
+ang_perf: $(addprefix top_,$(ANG_PERF_RUNS))
+	@grep -h '^ANG PERF' $(addprefix $(BUILD)/top_,$(addsuffix /test.log,$(ANG_PERF_RUNS)))
 
 # The window abort ring again from another random initial state, which once
 # exposed an estimator assertion that read stale list ranks outside a step
