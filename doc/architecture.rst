@@ -9,7 +9,7 @@ Eupen-RSP microarchitecture
 1. Design
 =========
 
-Eupen-RSP is built from ten units around two AXI engines. The Doppler pass
+Eupen-RSP is built from eleven units around two AXI engines. The Doppler pass
 streams the cube through the corner turn, the FFT and the channel
 integrator, and the range pass streams the power map through the line
 buffer, the shared estimator and the peak check. One job runs at a time, and
@@ -55,7 +55,10 @@ eu_cfe   CFAR estimator shared by both passes: window, side sums, sorted
 eu_thr   Exact threshold compare, edge scale, pass combination, margin
 eu_pk    Power-map row fetch, three-row line buffer, estimator feed, 3 by 3
          peak confirmation
-eu_det   Reported-range filter, record limit, snapshot gather, record writes
+eu_det   Reported-range filter, record limit, snapshot gather, snapshot
+         hold, record writes
+eu_ang   Angle estimation on the gathered snapshots: calibration, TDM
+         rotation, scatter, azimuth and elevation FFTs, peak search
 =======  =====================================================================
 
 2. Unit interfaces
@@ -107,7 +110,8 @@ the state they use.
 Client     Unit      Use
 =========  ========  ===============================================
 desc       eu_job    Descriptor fetch, 24 elements
-window     eu_fft    Window table, D/2 elements
+window     eu_fft    Window table, D/2 elements (Doppler pass)
+window     eu_ang    Channel table, 2C elements (range pass, ANG_EN)
 tile       eu_ct     One command per tile row: V bins, D chirps, C channels
 row        eu_pk     One command per power-map row, R elements
 gather     eu_det    Snapshot gather, one element per channel
@@ -147,6 +151,8 @@ eu_cfe to eu_thr  cfe_out_t       Cell under test and statistic Z
 eu_thr to eu_nci  dop_dec_t       Doppler decision per bin
 eu_thr to eu_pk   cand_t          Candidates and row-end markers
 eu_pk to eu_det   det_t           Confirmed detections and the end marker
+eu_det to eu_ang  ang_smp_t       Gathered elements, channels in order
+eu_ang to eu_det  ang_res_t       Angle result of each record, in order
 ================  ==============  =============================================
 
 3. Doppler pass
@@ -326,7 +332,95 @@ Doppler-only jobs of 256 bins takes 6.3 million cycles per instance, 14.8 ms
 at 425 MHz at the full FFT rate and 16.4 ms at 90%. The four range-only
 jobs add about 0.2 ms each, plus about 2.8 µs per detection with snapshots.
 
-7. Reference model statistics
+7. Angle estimation
+===================
+
+With ANG_EN the range pass runs section 14 of the specification on every
+record. eu_det gathers the C elements of the record's cell as before and
+passes each to eu_ang, which returns one result per record in record order.
+eu_det holds the record until its result arrives and writes it as 32 bytes.
+
+7.1 Memory on loan
+------------------
+
+The tile accumulator of eu_nci is idle for the whole range pass, so its
+banks 0 to 17 are lent to eu_ang and eu_det while eu_job holds loan high.
+No SRAM is added. The loan starts with the range pass of an ANG_EN job and
+ends once the pass, or its flush, is over and both borrowers are idle.
+eu_nci asserts that it makes no access of its own while the banks are lent.
+The banks are used as below.
+
+=========  =======  ====================================================
+Banks      Owner    Use
+=========  =======  ====================================================
+0, 1       eu_ang   Calibration words of even and of odd channels
+2, 3       eu_ang   Position words of even and of odd channels
+4 to 7     eu_ang   Two grid pairs, filled and transformed in turn
+8 to 13    eu_ang   Three scratch pairs for the FFT stages and z
+14 to 17   eu_det   Snapshot holds, one record each
+=========  =======  ====================================================
+
+A 128-bit table beat carries two entries, and its four words go to banks 0
+to 3 in one cycle. Within a grid or scratch pair, word w = e·A + a lies in
+bank parity(w), the XOR of every bit of w, at address w >> 1. The two words
+of a butterfly differ in one bit and so always fall in different banks, and
+the engine needs no arbitration.
+
+7.2 Input path
+--------------
+
+At the start of the range pass eu_ang issues the table read on the window
+client and clears all four grid banks. It grants every reservation of the
+read at once, because the table banks hold the whole table. No element is
+taken before both the load and the clear are complete, whatever the read
+latency. Each element is calibrated and rotated by one complex multiplier
+of three real products, used twice per element, so the path takes at most
+one element every two cycles against about one every five from the gather.
+The rotation angle comes from the product k_s·F_c, and the twiddle ROM has
+two read ports, one giving T' over the full circle for the rotation and one
+for the engine. The ROM holds the first 128 entries of the Doppler FFT's
+table and forms the rest by quarter turns. An element of an enabled channel
+inside the grid is written to the grid pair that the input path owns.
+Because the channel-to-cell map is fixed for the job, cells that no channel
+reaches stay zero after the clear, and each record rewrites only its own
+cells.
+
+7.3 Engine
+----------
+
+When the last element of a record is scattered, the grid pair passes to the
+engine and the input path fills the other pair for the next record. The
+engine is one pipelined radix-2 butterfly with the three-multiplier product
+and the Doppler FFT's rounding. It runs stage by stage over all rows of the
+record, so its pipeline drains once per stage. Stage 0 reads the grid pair
+in bit-reversed column order and returns the pair to the input path as soon
+as its last read is issued. Later stages go back and forth between scratch
+pairs 0 and 1. The last stage issues a butterfly every other cycle so that
+two squaring multipliers form the powers of both outputs as they are
+written, and the azimuth power P[u] is summed over the rows and searched
+for its maximum as it goes. A second pass reads X at u* - 1, u* and u* + 1
+in every row, keeps the two neighbour powers, and writes z into scratch
+pair 2. The same butterfly then runs the elevation FFT, whose powers are
+searched in the same way, and the six Lq values are formed one after
+another. A 4 x 64 grid with E = 16 takes about 1,060 cycles and a 4 x 128
+grid about 2,220 (make tb_ang_eng).
+
+7.4 Records and snapshots
+-------------------------
+
+The write order of release 1.0 is kept: snapshot i, record i, snapshot
+i + 1, record i + 1. eu_det_hold splits each gathered beat into elements for
+eu_ang and, with SNAP_EN, writes them into the snapshot holds in record
+order, one bank per record with element c at address c. The oldest full
+hold is read back four words to a beat as that record's snapshot, once the
+previous record has been issued, and is freed when its last beat is handed
+to eu_wr. A record waits in the record queue, five deep in angle jobs and
+two deep otherwise, until its angle result is present, and the result is
+taken with the record's second beat. The gather waits only when no hold is
+free or eu_ang cannot take an element. Without SNAP_EN the elements go to
+eu_ang alone.
+
+8. Reference model statistics
 =============================
 
 The reference model sets every CFAR multiplier as the Sum-CFAR paper does
