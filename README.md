@@ -4,7 +4,8 @@ Eupen-RSP is a radar detection block in SystemVerilog. It reads a range-FFT
 cube of up to 1,024 range bins, 512 chirps and 256 virtual channels over one
 AXI4 manager, writes a windowed Doppler cube, a channel-integrated power map
 with Doppler CFAR decisions and a list of CFAR-confirmed detections with
-optional channel snapshots. It is programmed over APB4 through a descriptor
+optional channel snapshots and azimuth and elevation estimates. It is
+programmed over APB4 through a descriptor
 ring in memory and runs at two complex samples per cycle, for a 425 MHz
 clock on ASAP7.
 
@@ -18,8 +19,9 @@ clock on ASAP7.
                      │     ▲ │                                  │ candidates
                      │     │ └◄─────────────────────────────────┘
                      │     ▼ confirmed detections
-                     └──► eu_det ──┐
-   AXI AW/W/B ◄── eu_wr ◄──────────┴── Doppler cube, power map,
+                     └──► eu_det ◄──► eu_ang (angles, in eu_nci's lent banks)
+                               │
+   AXI AW/W/B ◄── eu_wr ◄──────┴────── Doppler cube, power map,
                                        records and snapshots, completion
 ```
 
@@ -42,11 +44,20 @@ clock on ASAP7.
 - CFAR modes: CA, GO, SO, OS, censored mean and ordered-sum (Sum-n, n of 1,
   2, 4 or 8), with P from 2 to 64, G from 0 to 8 and an exact threshold
   compare against a 16-bit mantissa and a biased 5-bit exponent.
+- Angle estimation (ANG_EN, rings of 256-byte descriptors selected by
+  DESC_SIZE): per-channel calibration and TDM Doppler rotation from a
+  channel table in memory, scatter onto a grid of up to 16 rows by 128
+  columns, azimuth FFTs of every row, elevation FFT of up to 32 points at
+  the azimuth peak, and the peak bins with six log powers in 32-byte
+  records. eu_ang works in tile-accumulator banks that eu_nci lends for the
+  range pass, so it adds no SRAM. Rings of 128-byte descriptors run as in
+  release 1.0.
 
 The specification is doc/interface.rst, the microarchitecture
 doc/architecture.rst and the review of the plan doc/design_review.rst.
-Software sees the block through include/eu_regs.h. Release 1.0 is not
-declared: the open items are in the known issues below.
+Software sees the block through include/eu_regs.h. VERSION reads 1.1, and
+neither release 1.0 nor 1.1 is declared: the open items are in the known
+issues below.
 
 ## Layout
 
@@ -79,7 +90,7 @@ only the files its fault changes.
 | Target | What it runs |
 |---|---|
 | lint | Verilator -Wall and slang on the simulation and synthesis builds |
-| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), with assertions and the bound formal properties on |
+| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4) and four with angle estimation (top_ang_random_1 to 4), with assertions and the bound formal properties on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
 | formal | 14 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd and eu_job |
@@ -100,14 +111,19 @@ fixed seeds.
 | FFT error power below a full-scale tone's bin, D = 512 | at least 80 dB | 91.2 dB | `make stats_fft` |
 | OS multiplier, Monte Carlo against closed form, N = 32, k = 24 | within 10% | 0.4% | `make stats_alpha` |
 | Doppler CFAR stall per tile row, D = 512, W = 8 | reported | 7,603 cycles | `make top_perf_d512` |
-| Snapshot gather per detection, 192 channels | reported | 1,169 cycles (2.75 µs) | `make top_snapshots` |
-| SRAM macros per instance | at most 704 kbit | 673.2 kbit | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 32,394.8 µm² | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +366.1 ps | `make synth` |
-| make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
-| top_ca_small on the make synth netlist of the current RTL (262,750 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
-| Line and branch coverage of rtl/ | at least 90% each | 2,616 of 2,617 lines, 98.7% of branches | `make coverage` |
-| Test-plan cover points | every point hit | 236 of 236 | `make coverage` |
+| Snapshot gather per detection, 192 channels | reported | 1,167 cycles (2.75 µs) | `make top_snapshots` |
+| Range pass per detection with ANG_EN and SNAP_EN against SNAP_EN alone, C = 192, 4 x 64 grid, E = 16, read latency 120 to 200, random stalls | at most 10% more | +4.4% (1,272 against 1,219 cycles) | `make top_ang_perf` |
+| Same at a fixed read latency of 120, no stalls | reported | +34.2% (1,096 against 817 cycles) | `make top_ang_perf_fixed` |
+| Same with a 4 x 128 grid, read latency 120 to 200 | reported | +85.1% (2,271 against 1,227 cycles) | `make top_ang_perf_wide` |
+| Angle FFT error power below a full-scale tone's bin, A = 128, against NumPy | at least 80 dB, as for the Doppler FFT | 90.9 dB | `make stats_ang` |
+| eu_ang standard-cell area | at most 3,000 µm² | 2,833.6 µm² | `make synth` |
+| SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 35,812.0 µm² | `make synth` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +360.4 ps | `make synth` |
+| make synth netlist of release 1.0 RTL (commit 263e95a) leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
+| top_ca_small on the make synth netlist of release 1.0 RTL (commit 263e95a, 262,750 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
+| Line and branch coverage of rtl/ | at least 90% each | 3,403 of 3,415 lines, 98.6% of branches | `make coverage` |
+| Test-plan cover points | every point hit | 238 of 238 | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11; best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min | 44 min 8 s | `.ci/run` |
 
@@ -116,7 +132,7 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| eu_job | 100.0% | 99.8% |
+| eu_job | 100.0% | 99.6% |
 | eu_rd | 100.0% | 91.0% |
 | eu_wr | 100.0% | 100.0% |
 | eu_ct | 99.7% | 99.4% |
@@ -125,12 +141,15 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | eu_cfe | 100.0% | 100.0% |
 | eu_thr | 100.0% | 100.0% |
 | eu_pk | 100.0% | 100.0% |
-| eu_det | 100.0% | 98.7% |
+| eu_det | 100.0% | 99.2% |
+| eu_ang | 98.3% | 97.6% |
 | common | 100.0% | 98.9% |
 
-Every row comes from the current RTL. The frame row, make synth, make
-gate_x and make gate_sim were run again on it at commit 263e95a, whose RTL is
-that of every later commit. The CI time was taken with up to three layouts
+The frame row, make gate_x and make gate_sim were run on the release 1.0
+RTL at commit 263e95a and have not been run on the RTL with angle
+estimation. Every other row comes from the current RTL. Angle estimation
+leaves the cycles of a job without ANG_EN unchanged, which top_snapshots and
+the other performance tests show. The CI time was taken with up to three layouts
 running on the same machine and not kept off the two cores, at commit 3dd1563.
 An earlier run with the layouts kept on the other six cores took 26 min 27 s. `.ci/run` was not timed on eight cores at the
 current commit.
@@ -141,7 +160,7 @@ and the Sum-CFAR paper's N = 32 comparison. It is not one of the tests. It
 takes about 60 to 80 s of CPU time and fails when its Sum-2 scale differs from
 the one top_false_alarm uses (EU_FALSE_ALARM_M and EU_FALSE_ALARM_E in
 dv/model/eu_mc.h). Where it differs from the paper is described in
-doc/architecture.rst, section 7.
+doc/architecture.rst, section 8.
 
 `make synth` runs Yosys and OpenSTA with the slow-corner RVT Liberty files
 and the SRAM macros of the ASAP7 platform in the OpenROAD flow ($FLOW_HOME),
@@ -149,28 +168,29 @@ and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area or SRAM is above its limit or any path has less than
 235 ps of setup slack. Hold is not checked before the clock tree is built.
-It took 15 minutes on the loaded 8-core machine for 262,750 cells. The units
-are listed below.
+It took 11 minutes on the loaded 8-core machine for 290,901 cells. The
+units are listed below (eu_top's glue adds 40.7 µm²).
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
 |---|---|---|---|
-| eu_cfe | 10,281.8 | 8,667 | 366.1 |
-| eu_fft | 8,887.0 | 4,758 | 966.2 |
-| eu_nci | 2,667.0 | 1,344 | 833.4 |
-| eu_ct | 2,384.8 | 2,341 | 691.8 |
-| eu_rd | 2,028.7 | 2,757 | 953.6 |
-| eu_wr | 1,500.4 | 2,129 | 890.6 |
-| eu_pk | 1,369.1 | 1,207 | 1,370.8 |
+| eu_cfe | 10,267.2 | 8,667 | 360.4 |
+| eu_fft | 8,863.1 | 4,758 | 982.2 |
+| eu_ang | 2,833.6 | 1,579 | 971.9 |
+| eu_nci | 2,791.3 | 1,344 | 821.0 |
+| eu_ct | 2,378.8 | 2,341 | 707.0 |
+| eu_rd | 2,028.7 | 2,757 | 969.5 |
+| eu_det | 1,598.9 | 2,244 | 769.9 |
+| eu_wr | 1,509.7 | 2,129 | 914.3 |
+| eu_pk | 1,369.1 | 1,207 | 1,362.3 |
 | eu_thr | 1,303.0 | 1,244 | 1,175.5 |
-| eu_det | 1,161.0 | 1,649 | 726.2 |
-| eu_job | 802.1 | 1,124 | 1,017.6 |
-| Total | 32,394.8 | 27,220 | 366.1 |
+| eu_job | 828.0 | 1,170 | 707.8 |
+| Total | 35,812.0 | 29,440 | 360.4 |
 
 `make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7,
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
 and maximum delays on every port, no exceptions), at the WC and BC corners.
-eu_top as a whole is not laid out, because its 262,750 cells are several
-times the 60,000 that take 18 GB here. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
+eu_top as a whole is not laid out, because its 290,901 cells are several
+times the 60,000 that take 18 GB here. eu_ang has not been laid out. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
 eu_nci, eu_rd and eu_wr are laid out at full size, and eu_cfe in the
 EU_REDUCED build (RefMax 8). eu_fft is laid out at full size (512 points) by
 its parts, each with the parameters it has in eu_fft: the window, the nine
@@ -258,9 +278,10 @@ no router DRC violation and no unrouted net. The setting was dropped again,
 and the table keeps the better first run. Inside eu_top cfg_i comes straight
 from eu_job's shadow registers, so this path has the whole period there.
 
-The RTL that each run laid out is the same as the current RTL of that unit,
-except that the eu_job run had one more assertion, which synthesis does not
-read. eu_job and eu_det gave the same figures as their earlier runs.
+Angle estimation changed eu_job, eu_nci (the loan multiplexer in front of
+banks 0 to 17) and eu_det after their runs, and eu_ang is new, so those four
+have no layout of their current RTL. For every other unit the RTL that its
+run laid out is the current RTL.
 
 Two checks of the synthesized netlist run outside the test command.
 `make gate_x` starts the make synth netlist from X in Icarus with the ASAP7
@@ -272,13 +293,14 @@ combinational cell models and the flops started from random state.
 syn/gate/flop_check.py first checks that every flop type of the netlist has
 a model. The build took 49 minutes on the loaded machine, with a peak of 5.3 GB.
 make gate_x and make gate_sim passed on the make synth netlist of the
-current RTL. Only top_ca_small at seed 1 has run on the netlist, without the
+release 1.0 RTL (commit 263e95a) and have not been run on the RTL with
+angle estimation. Only top_ca_small at seed 1 has run on the netlist, without the
 bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
 
-The items below keep release 1.0 undeclared or are weaknesses that a user
-should know of.
+The items below keep releases 1.0 and 1.1 undeclared or are weaknesses
+that a user should know of.
 
 | Item | Reason |
 |---|---|
@@ -292,4 +314,8 @@ should know of.
 | False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4, and every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 10 minutes of CPU time (19 min of wall time on the loaded machine), so it is not in the test command. |
+| Angle estimation not yet closed | eu_ang, eu_det, eu_job and eu_nci have no layout of their current RTL, and make gate_x and make gate_sim have not run on a netlist with angle estimation. No mutant of the table lies in eu_ang, no formal proof covers the bank loan or the engine's bank addressing (assertions check both in simulation), and the test plan has no cover point of its own for the angle path. Release 1.1 is not declared until these are done. |
+| Angle tests are black-box at the top | top_ang_abort_sweep places 84 aborts over an angle job, but no cover point yet shows that every eu_ang state was aborted. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
+| Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record, and at a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
+| 256-byte rings across 4 KB | RING_BASE is 128-byte aligned, so with DESC_SIZE = 256 and a base that is not a multiple of 256 a descriptor fetch crosses a 4-KB boundary and is split into two bursts, as the specification allows. tb_job draws such bases, but no top-level test places a ring that way, so the split fetch through eu_rd is not run. |
 | Mutant runs | A mutant's test stops at its first failed check, so a test that fails and would then hang counts as a kill. No mutant of the table does this. |
