@@ -9,6 +9,7 @@
 COV_DIR  := $(BUILD)/coverage
 COV_SV   := $(sort $(wildcard dv/coverage/*.sv))
 COV_UNIT := dv/coverage/eu_fifo_cov.sv dv/coverage/eu_det_cov.sv dv/coverage/eu_ring_cov.sv
+COV_ANG  := dv/coverage/eu_ang_in_cov.sv dv/coverage/eu_ang_eng_cov.sv
 
 ifeq ($(COVERAGE),1)
 COV_FLAGS    := --coverage-line --coverage-user -Wno-UNOPTFLAT dv/coverage/coverage.vlt
@@ -17,6 +18,10 @@ COV_TOP_SRCS := $(COV_SV)
 # block runs the job, so the unit tests leave them out
 COV_SRCS     := $(COV_UNIT)
 COV_RUN       = +verilator+coverage+file+$(BUILD)/$@/coverage.dat
+# tb_ang names its eu_ang as eu_top does, so its angle points count with the
+# top-level tests'. tb_ang_eng holds the engine under another name and does
+# not take them.
+tb_ang: COV_SRCS = $(COV_UNIT) $(COV_ANG)
 endif
 
 # The top-level build follows the switch and the cover points

@@ -691,6 +691,32 @@ module tb_ang;
     flush_now($sformatf("in record %0d", after_records));
   endtask
 
+  // Flush in the cycle in which the table load or the engine holds the given
+  // state. The state is read at the falling edge, so the flush meets it at
+  // the next rising edge.
+  localparam int unsigned TableStates = 4;
+  localparam int unsigned EngineStates = 9;
+  localparam int unsigned EngineSelQ = 5;
+
+  task automatic flush_in_state(job_t job, bit engine, int state);
+    string table_names[TableStates] = '{"TblIdle", "TblCmd", "TblData", "TblLoaded"};
+    string engine_names[EngineStates] = '{
+        "StIdle", "StAz", "StNbrP", "StLqP", "StEl", "StSelQ", "StNbrQ", "StLqQ", "StResult"};
+    string name = engine ? engine_names[state] : table_names[state];
+    int waited = 0;
+    int now;
+    prepare_job(job);
+    start_job(job);
+    forever begin
+      @(negedge clk);
+      now = engine ? int'(u_dut.u_eng.state_q) : int'(u_dut.u_in.tbl_state_q);
+      if (now == state || waited >= 200000) break;
+      waited++;
+    end
+    if (waited >= 200000) fail($sformatf("state %s not reached", name));
+    flush_now($sformatf("in state %s", name));
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -876,6 +902,24 @@ module tb_ang;
     job = default_job(6, 2, 1, 100);
     run_job(job);
 
+    // flush in every table and engine state, E = 1 for the single elevation
+    // candidate, and a flush with the table idle after it
+    for (int state = 1; state < TableStates; state++) begin
+      job = default_job(4, 2, 1, 24);
+      job.latency_min = 20;
+      job.latency_max = 40;
+      flush_in_state(job, 1'b0, state);
+    end
+    flush_now("with the table idle");
+    for (int state = 0; state < EngineStates; state++) begin
+      job = default_job(4, 2, (state == EngineSelQ) ? 0 : 1, 24);
+      job.records = 3;
+      job.smp_gap_pct = 0;
+      flush_in_state(job, 1'b1, state);
+    end
+    job = default_job(4, 2, 1, 24);
+    run_job(job);
+
     // reset in mid-record, then a job in the first cycle after it
     job = default_job(6, 4, 4, 192);
     job.flags = TblAll;
@@ -937,7 +981,7 @@ module tb_ang;
     end
     $display("%0d jobs, %0d flushes, %0d results checked, %0d errors", job_checks, flush_checks,
              result_checks, errors);
-    if (errors == 0 && job_checks >= 30 && flush_checks >= 4 && result_checks >= 150)
+    if (errors == 0 && job_checks >= 30 && flush_checks >= 17 && result_checks >= 150)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
