@@ -5,6 +5,7 @@
 /* This file is compiled as part of eu_case.c, whose case state it shares. */
 
 #define ANG_TARGETS 64
+#define ANG_WR_LATE 6000
 
 static int post_ang_order(void);
 
@@ -379,6 +380,17 @@ static void case_ang_latency(void) {
     d.snap_en = n == 1;
     ang_add(0, &d);
   }
+
+  /* Write responses 20,000 cycles late: sixteen records and their snapshots
+   * fill the write engine's outstanding bursts, so the later snapshots wait,
+   * every hold is claimed and the next gather waits for a hold */
+  eu_desc_t held = grid_job(64, 3, 2, 1, 320, 40, 4, 0, &grid);
+  held.snap_en   = 1;
+  ang_require(ang_dry(&held).records >= 24, "hold job has fewer than 24 records");
+  ang_add(0, &held);
+  S.work += 4 * ANG_WR_LATE;
+  set_knob("wr_lat_min", ANG_WR_LATE);
+  set_knob("wr_lat_max", ANG_WR_LATE);
   set_knob("rd_lat_min", 8);
   set_knob("rd_lat_max", 40);
   set_knob("stall_pct", 0);
