@@ -11,9 +11,13 @@ import subprocess
 import sys
 import tempfile
 
-UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "thr", "pk", "det"]
-PER_UNIT = 3
-PER_CLASS = 15
+UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "thr", "pk", "det", "ang"]
+
+# Rows per unit. The first draw took three from each of the ten units of
+# release 1.0, and eu_ang's four were added by a later draw.
+SHARE = {unit: 3 for unit in UNITS}
+SHARE["ang"] = 4
+PER_CLASS = sum(SHARE.values()) // 2
 
 UNIT_TEST = {
     "job": "tb_job",
@@ -26,6 +30,7 @@ UNIT_TEST = {
     "thr": "tb_cfe",
     "pk": "tb_pkdet",
     "det": "tb_pkdet",
+    "ang": "tb_ang",
 }
 
 # Fault operators, in this fixed order
@@ -413,7 +418,7 @@ def main():
         existing = [row for row in existing if row[0] != "id"]
     taken = {(row[2], row[3]) for row in existing}
 
-    # all code lines of the ten units
+    # all code lines of the units
     candidates = []
     sources = {}
     for unit in UNITS:
@@ -453,7 +458,7 @@ def main():
         if (path, number) in taken:
             continue
         unit, raw, head = sources[(path, number)]
-        if unit_count[unit] >= PER_UNIT:
+        if unit_count[unit] >= SHARE[unit]:
             continue
         code = strip_comment(raw).strip()
         picked = pick_operator(path, number, code)
@@ -467,7 +472,7 @@ def main():
         unit_count[unit] += 1
         class_count[kind] += 1
         rows.append([unit, path, number, kind, operator, UNIT_TEST[unit], raw.strip(), new_code + comment])
-        if len(existing) + len(rows) == PER_UNIT * len(UNITS):
+        if len(existing) + len(rows) == sum(SHARE.values()):
             break
 
     first_id = max([int(row[0][1:]) for row in existing], default=0) + 1
@@ -482,8 +487,9 @@ def main():
             )
             table.write("\t".join(["id", "unit", "file", "line", "class", "operator", "test", "old", "new"]) + "\n")
         else:
+            drawn = ", ".join(sorted({row[0] for row in rows}))
             table.write(f"# Added by a later draw with seed {args.seed} from {len(candidates)} code lines, "
-                        f"source digest {digest}.\n")
+                        f"source digest {digest}, rows of {drawn}.\n")
         for offset, row in enumerate(rows):
             table.write("\t".join([f"M{first_id + offset:02d}"] + row) + "\n")
     print(f"{len(rows)} rows written to {args.table}: {class_count}")
