@@ -7,8 +7,9 @@
 # dv/mutants/equiv/ID.sby proves a miter of the original and the mutated
 # module, ID.eqy runs eqy and ID.ys the Yosys equiv passes, with gold from rtl/
 # and gate from the mutated copy. ID.net is a Yosys script run once on each
-# tree that writes its netlist to @NET@; the proof passes when both netlists
-# are the same file, byte for byte. @ROOT@ stands for the repository and @GATE@
+# tree that writes its netlist to @NET@, and it passes when both netlists are
+# the same file, byte for byte. Where a mutant has more than one of these
+# files, the proof passes only when each of them passes. @ROOT@ stands for the repository and @GATE@
 # for the copy. A proof that runs past its wall-clock limit is an ERROR.
 
 set -u
@@ -62,7 +63,10 @@ for kind in sby eqy ys net; do
       fi
       ;;
   esac
-  echo "${status:-ERROR}" >"$out/result"
+  # Every kind present must pass, so the first that does not is kept
+  if [ ! -f "$out/result" ] || [ "$(cat "$out/result")" = PASS ]; then
+    echo "${status:-ERROR}" >"$out/result"
+  fi
 done
 [ -f "$out/result" ] || echo NO-PROOF >"$out/result"
 

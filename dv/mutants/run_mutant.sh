@@ -72,8 +72,8 @@ if [ "$1" = --summary ]; then
   rows=$(awk -F'\t' '!/^#/ && $1 != "id"' "$table" | wc -l)
   control=$(awk -F'\t' '!/^#/ && $1 != "id" && $5 == "control"' "$table" | wc -l)
   echo "$rows mutants in the table, $control in control logic"
-  if [ "$rows" -lt 30 ] || [ "$control" -lt 15 ]; then
-    echo "the table needs 30 mutants, 15 in control logic: draw more with draw.py --append"
+  if [ "$rows" -lt 34 ] || [ "$control" -lt 17 ]; then
+    echo "the table needs 34 mutants, 17 in control logic: draw more with draw.py --append"
     failed=1
   fi
   cpu=$(cat "$work"/*/cpu 2>/dev/null | awk '{ total += $1 } END { print total + 0 }')

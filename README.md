@@ -94,7 +94,7 @@ only the files its fault changes.
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
 | formal | 14 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd and eu_job |
-| mutants | 30 one-line faults (dv/mutants/mutants.tsv), each killed by its test or proved equivalent, at most two waived |
+| mutants | 34 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four in eu_ang, each killed by its test or proved equivalent, at most two waived |
 
 ## Measured results
 
