@@ -475,6 +475,8 @@ def main():
         if len(existing) + len(rows) == sum(SHARE.values()):
             break
 
+    if not rows:
+        sys.exit(f"every quota of {args.table} is met, no row drawn")
     first_id = max([int(row[0][1:]) for row in existing], default=0) + 1
     mode = "a" if existing else "w"
     with open(args.table, mode) as table:
