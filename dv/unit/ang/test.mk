@@ -25,7 +25,7 @@ TESTS += tb_ang
 # have it linked again
 tb_ang: TB_TOP      = tb_ang
 tb_ang: TB_SRCS     = dv/unit/ang/waivers.vlt $(PKG_RTL) $(COMMON_RTL) $(filter-out $(ANG_RTL),$(ANG_FFT)) $(ANG_RTL) $(ANG_TB) \
-                      $(abspath $(ANG_LIB))
+                      dv/formal/eu_ang_sva.sv dv/formal/eu_ang_eng_sva.sv $(abspath $(ANG_LIB))
 tb_ang: TB_INCLUDES = -LDFLAGS -lm
 tb_ang: TB_ARGS     = +seed=$(SEED)
 tb_ang: $(ANG_LIB)
@@ -43,6 +43,6 @@ ANG_ENG_TB  := dv/unit/ang/tb_ang_eng.vlt dv/unit/ang/tb_ang_eng.sv dv/unit/ang/
 TESTS += tb_ang_eng
 
 tb_ang_eng: TB_TOP  = tb_ang_eng
-tb_ang_eng: TB_SRCS = $(PKG_RTL) $(COMMON_RTL) $(ANG_ENG_RTL) $(ANG_ENG_TB)
+tb_ang_eng: TB_SRCS = $(PKG_RTL) $(COMMON_RTL) $(ANG_ENG_RTL) $(ANG_ENG_TB) dv/formal/eu_ang_eng_sva.sv
 tb_ang_eng:
 	@$(VERILATOR_TEST)
