@@ -16,24 +16,24 @@ module eu_ang_eng_sva
     parameter int unsigned WordW = 9,
     parameter int unsigned PairW = 3
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
+    input logic                     clk_i,
+    input logic                     rst_ni,
     // operation formed this cycle
-    input logic             op_bfly_i,
-    input logic [WordW-1:0] read_p_i,
-    input logic [WordW-1:0] read_q_i,
+    input logic                     op_bfly_i,
+    input logic      [   WordW-1:0] read_p_i,
+    input logic      [   WordW-1:0] read_q_i,
     // bank requests of the reads formed last cycle
-    input logic             issue_read_i,
-    input logic             issue_bfly_i,
-    input logic [PairW-1:0] issue_src_i,
-    input logic             issue_upper_odd_i,
+    input logic                     issue_read_i,
+    input logic                     issue_bfly_i,
+    input logic      [   PairW-1:0] issue_src_i,
+    input logic                     issue_upper_odd_i,
     // butterfly results
-    input logic             out_valid_i,
-    input logic             out_write0_i,
-    input logic             out_write1_i,
-    input logic [PairW-1:0] out_dst_i,
-    input logic [WordW-1:0] out_word0_i,
-    input logic [WordW-1:0] out_word1_i,
+    input logic                     out_valid_i,
+    input logic                     out_write0_i,
+    input logic                     out_write1_i,
+    input logic      [   PairW-1:0] out_dst_i,
+    input logic      [   WordW-1:0] out_word0_i,
+    input logic      [   WordW-1:0] out_word1_i,
     // requests as driven
     input bank_req_t [AngBanks-1:0] bank_req_i
 );
@@ -97,7 +97,7 @@ module eu_ang_eng_sva
   logic read_split;
   logic write_split;
 
-  assign read_split  = !op_bfly_i || ((^read_p_i) != (^read_q_i));
+  assign read_split = !op_bfly_i || ((^read_p_i) != (^read_q_i));
   assign write_split = !(out_valid_i && out_write1_i) || (!out_write0_i)
                     || ((^out_word0_i) != (^out_word1_i));
 
@@ -113,8 +113,8 @@ module eu_ang_eng_sva
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      eng_banks: assert (read_split && write_split && pairs_known && (twice == '0)
-                         && (requested == accessed));
+      eng_banks :
+      assert (read_split && write_split && pairs_known && (twice == '0) && (requested == accessed));
     end
   end
 

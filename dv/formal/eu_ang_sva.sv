@@ -27,7 +27,7 @@ module eu_ang_sva
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      ang_loan: assert (loan_i || (requests == '0));
+      ang_loan : assert (loan_i || (requests == '0));
     end
   end
 

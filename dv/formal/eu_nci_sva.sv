@@ -45,7 +45,7 @@ module eu_nci_sva
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      nci_loan: assert (!loan_i || ((own_lent == '0) && (port_ok == '1)));
+      nci_loan : assert (!loan_i || ((own_lent == '0) && (port_ok == '1)));
     end
   end
 
@@ -64,12 +64,12 @@ module eu_nci_sva
 endmodule
 
 bind eu_nci eu_nci_sva u_nci_sva (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .loan_i    (loan_i),
-    .users_i   (acc_rd_mask | acc_wr_mask | flag_rd_mask | flag_wr_mask | stream_mask | wout_mask),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .loan_i(loan_i),
+    .users_i(acc_rd_mask | acc_wr_mask | flag_rd_mask | flag_wr_mask | stream_mask | wout_mask),
     .loan_req_i(loan_req_i),
-    .port_i    ({
+    .port_i({
       {gen_bank[17].ram_req, gen_bank[17].ram_we, gen_bank[17].ram_row, gen_bank[17].ram_wdata},
       {gen_bank[16].ram_req, gen_bank[16].ram_we, gen_bank[16].ram_row, gen_bank[16].ram_wdata},
       {gen_bank[15].ram_req, gen_bank[15].ram_we, gen_bank[15].ram_row, gen_bank[15].ram_wdata},

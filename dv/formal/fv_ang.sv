@@ -9,22 +9,22 @@ module fv_ang
     parameter int unsigned ALog2Max = AngALog2Max,
     parameter int unsigned RowsMax  = AngRowsMax
 ) (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input cfg_t                                     cfg_i,
-    input logic                                     job_start_i,
-    input logic                                     start_i,
-    input logic                                     flush_i,
-    input logic                                     loan_i,
-    input logic                                     tbl_cmd_ready_i,
-    input logic                                     tbl_rsv_valid_i,
-    input rd_rsv_t                                  tbl_rsv_i,
-    input logic                                     tbl_data_valid_i,
-    input rd_beat_t                                 tbl_data_i,
-    input logic                                     smp_valid_i,
-    input ang_smp_t                                 smp_i,
-    input logic                                     res_ready_i,
-    input logic      [AngBanks-1:0][LoanWordW-1:0] bank_rdata_i
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input cfg_t                                   cfg_i,
+    input logic                                   job_start_i,
+    input logic                                   start_i,
+    input logic                                   flush_i,
+    input logic                                   loan_i,
+    input logic                                   tbl_cmd_ready_i,
+    input logic                                   tbl_rsv_valid_i,
+    input rd_rsv_t                                tbl_rsv_i,
+    input logic                                   tbl_data_valid_i,
+    input rd_beat_t                               tbl_data_i,
+    input logic                                   smp_valid_i,
+    input ang_smp_t                               smp_i,
+    input logic                                   res_ready_i,
+    input logic     [AngBanks-1:0][LoanWordW-1:0] bank_rdata_i
 );
 
   // ===========================================================================

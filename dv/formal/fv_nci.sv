@@ -6,23 +6,23 @@ module fv_nci
   import eu_pkg::*;
   import eu_nci_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input cfg_t                       cfg_i,
-    input logic                       job_start_i,
-    input logic                       start_i,
-    input logic                       flush_i,
-    input logic                       in_valid_i,
-    input fft_out_t                   in_i,
-    input logic                       cfe_ready_i,
-    input logic                       dec_valid_i,
-    input dop_dec_t                   dec_i,
-    input logic                       pm_cmd_ready_i,
-    input logic                       pm_beat_ready_i,
-    input logic                       pm_ack_valid_i,
-    input logic                       pm_ack_err_i,
-    input logic                       loan_i,
-    input bank_req_t  [LoanBanks-1:0] loan_req_i
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input cfg_t                      cfg_i,
+    input logic                      job_start_i,
+    input logic                      start_i,
+    input logic                      flush_i,
+    input logic                      in_valid_i,
+    input fft_out_t                  in_i,
+    input logic                      cfe_ready_i,
+    input logic                      dec_valid_i,
+    input dop_dec_t                  dec_i,
+    input logic                      pm_cmd_ready_i,
+    input logic                      pm_beat_ready_i,
+    input logic                      pm_ack_valid_i,
+    input logic                      pm_ack_err_i,
+    input logic                      loan_i,
+    input bank_req_t [LoanBanks-1:0] loan_req_i
 );
 
   // ===========================================================================
@@ -43,19 +43,19 @@ module fv_nci
   // Design
   // ===========================================================================
 
-  logic                                in_ready;
-  logic                                cfe_valid;
-  cfe_in_t                             cfe;
-  logic                                dec_ready;
-  logic                                pm_cmd_valid;
-  wr_cmd_t                             pm_cmd;
-  logic                                pm_beat_valid;
-  wr_beat_t                            pm_beat;
-  logic                                done;
-  logic [SatCntW-1:0]                  sat_count;
-  logic                                stall;
-  logic                                busy;
-  logic [LoanBanks-1:0][LoanWordW-1:0] loan_rdata;
+  logic                                    in_ready;
+  logic                                    cfe_valid;
+  cfe_in_t                                 cfe;
+  logic                                    dec_ready;
+  logic                                    pm_cmd_valid;
+  wr_cmd_t                                 pm_cmd;
+  logic                                    pm_beat_valid;
+  wr_beat_t                                pm_beat;
+  logic                                    done;
+  logic     [  SatCntW-1:0]                sat_count;
+  logic                                    stall;
+  logic                                    busy;
+  logic     [LoanBanks-1:0][LoanWordW-1:0] loan_rdata;
 
   eu_nci u_dut (
       .clk_i          (clk_i),
