@@ -93,7 +93,7 @@ only the files its fault changes.
 | test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4) and four with angle estimation (top_ang_random_1 to 4), with assertions and the bound formal properties on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
-| formal | 14 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd and eu_job |
+| formal | 17 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the bank loan of eu_nci and eu_ang, and the bank addressing of eu_ang's engine |
 | mutants | 34 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four in eu_ang, each killed by its test or proved equivalent, at most two waived |
 
 ## Measured results
@@ -118,12 +118,12 @@ fixed seeds.
 | Angle FFT error power below a full-scale tone's bin, A = 128, against NumPy | at least 80 dB, as for the Doppler FFT | 90.9 dB | `make stats_ang` |
 | eu_ang standard-cell area | at most 3,000 µm² | 2,833.6 µm² | `make synth` |
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 35,812.0 µm² | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 35,811.0 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +360.4 ps | `make synth` |
-| make synth netlist of release 1.0 RTL (commit 263e95a) leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
+| make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
 | top_ca_small on the make synth netlist of release 1.0 RTL (commit 263e95a, 262,750 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 3,403 of 3,415 lines, 98.6% of branches | `make coverage` |
-| Test-plan cover points | every point hit | 238 of 238 | `make coverage` |
+| Test-plan cover points | every point hit | 266 of 266 | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11; best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min | 44 min 8 s | `.ci/run` |
 
@@ -168,7 +168,7 @@ and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area or SRAM is above its limit or any path has less than
 235 ps of setup slack. Hold is not checked before the clock tree is built.
-It took 11 minutes on the loaded 8-core machine for 290,901 cells. The
+It took 14 minutes on the loaded 8-core machine for 290,781 cells. The
 units are listed below (eu_top's glue adds 40.7 µm²).
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
@@ -177,19 +177,19 @@ units are listed below (eu_top's glue adds 40.7 µm²).
 | eu_fft | 8,863.1 | 4,758 | 982.2 |
 | eu_ang | 2,833.6 | 1,579 | 971.9 |
 | eu_nci | 2,791.3 | 1,344 | 821.0 |
-| eu_ct | 2,378.8 | 2,341 | 707.0 |
+| eu_ct | 2,373.8 | 2,341 | 725.9 |
 | eu_rd | 2,028.7 | 2,757 | 969.5 |
 | eu_det | 1,598.9 | 2,244 | 769.9 |
 | eu_wr | 1,509.7 | 2,129 | 914.3 |
-| eu_pk | 1,369.1 | 1,207 | 1,362.3 |
+| eu_pk | 1,369.1 | 1,207 | 1,357.2 |
 | eu_thr | 1,303.0 | 1,244 | 1,175.5 |
-| eu_job | 828.0 | 1,170 | 707.8 |
-| Total | 35,812.0 | 29,440 | 360.4 |
+| eu_job | 832.0 | 1,170 | 703.5 |
+| Total | 35,811.0 | 29,440 | 360.4 |
 
 `make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7,
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
 and maximum delays on every port, no exceptions), at the WC and BC corners.
-eu_top as a whole is not laid out, because its 290,901 cells are several
+eu_top as a whole is not laid out, because its 290,781 cells are several
 times the 60,000 that take 18 GB here. eu_ang has not been laid out. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
 eu_nci, eu_rd and eu_wr are laid out at full size, and eu_cfe in the
 EU_REDUCED build (RefMax 8). eu_fft is laid out at full size (512 points) by
@@ -314,8 +314,9 @@ that a user should know of.
 | False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4, and every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 10 minutes of CPU time (19 min of wall time on the loaded machine), so it is not in the test command. |
-| Angle estimation not yet closed | eu_ang, eu_det, eu_job and eu_nci have no layout of their current RTL, and make gate_x and make gate_sim have not run on a netlist with angle estimation. No mutant of the table lies in eu_ang, no formal proof covers the bank loan or the engine's bank addressing (assertions check both in simulation), and the test plan has no cover point of its own for the angle path. Release 1.1 is not declared until these are done. |
-| Angle tests are black-box at the top | top_ang_abort_sweep places 84 aborts over an angle job, but no cover point yet shows that every eu_ang state was aborted. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
+| Angle estimation not yet closed | LAYOUT_PLACEHOLDER make gate_sim has not run on a netlist with angle estimation, and `.ci/run` has not been timed on two cores with the angle tests. Release 1.1 is not declared until these are done. |
+| Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. top_ang_abort_sweep places 84 aborts over an angle job at the top level, but never lands in the engine states El, SelQ, LqQ and Result. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
+| Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record, and at a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
 | 256-byte rings across 4 KB | RING_BASE is 128-byte aligned, so with DESC_SIZE = 256 and a base that is not a multiple of 256 a descriptor fetch crosses a 4-KB boundary and is split into two bursts, as the specification allows. tb_job draws such bases, but no top-level test places a ring that way, so the split fetch through eu_rd is not run. |
 | Mutant runs | A mutant's test stops at its first failed check, so a test that fails and would then hang counts as a kill. No mutant of the table does this. |
