@@ -5,7 +5,7 @@
 # The whole design is too large to route here, so each unit is laid out alone.
 # eu_cfe is laid out with the reduced window of EU_REDUCED, and eu_fft at full
 # size by its parts.
-PNR_ALL     := eu_thr eu_job eu_pk eu_det eu_ct eu_nci eu_rd eu_wr eu_cfe eu_fft
+PNR_ALL     := eu_thr eu_job eu_pk eu_det eu_ct eu_nci eu_rd eu_wr eu_cfe eu_fft eu_ang
 PNR_UNITS   ?= $(PNR_ALL)
 PNR_REDUCED ?= eu_cfe
 PNR_CORES   ?= 4

@@ -145,9 +145,9 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | eu_ang | 98.3% | 97.6% |
 | common | 100.0% | 98.9% |
 
-The frame row, make gate_x and make gate_sim were run on the release 1.0
-RTL at commit 263e95a and have not been run on the RTL with angle
-estimation. Every other row comes from the current RTL. Angle estimation
+The frame row and make gate_sim were run on the release 1.0 RTL at commit
+263e95a and have not been run on the RTL with angle estimation. Every other
+row comes from the current RTL. Angle estimation
 leaves the cycles of a job without ANG_EN unchanged, which top_snapshots and
 the other performance tests show. The CI time was taken with up to three layouts
 running on the same machine and not kept off the two cores, at commit 3dd1563.
@@ -190,8 +190,8 @@ units are listed below (eu_top's glue adds 40.7 µm²).
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
 and maximum delays on every port, no exceptions), at the WC and BC corners.
 eu_top as a whole is not laid out, because its 290,781 cells are several
-times the 60,000 that take 18 GB here. eu_ang has not been laid out. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
-eu_nci, eu_rd and eu_wr are laid out at full size, and eu_cfe in the
+times the 60,000 that take 18 GB here. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
+eu_nci, eu_rd, eu_wr and eu_ang are laid out at full size, and eu_cfe in the
 EU_REDUCED build (RefMax 8). eu_fft is laid out at full size (512 points) by
 its parts, each with the parameters it has in eu_fft: the window, the nine
 butterfly stages with their twiddle tables (eu_fft_stage0 to 8), the eight
@@ -217,7 +217,7 @@ sums of the pieces.
 
 | Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
 |---|---|---|---|---|---|---|---|---|
-| eu_job | full | 8,844 | 1,012.9 | +736.8 / +23.4 | +836.3 / +16.6 | 72 min | 58eaf5b | pass |
+| eu_job | full | 9,034 | 1,030.8 | +738.8 / +37.1 | +836.9 / +18.7 | 39 min | 27af0d9 | pass |
 | eu_rd | full | 20,241 | 2,389.2 | +405.9 / +47.2 | +764.0 / +20.0 | 193 min | bbac941 | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
@@ -225,7 +225,8 @@ sums of the pieces.
 | eu_cfe | RefMax 8 | 33,989 | 4,269.6 | +298.7 / +64.4 | +823.3 / +17.3 | 84 min | a3fb3f6 | pass |
 | eu_thr | full | 11,517 | 1,385.0 | +631.2 / +37.1 | +848.4 / +16.1 | 154 min | bbac941 | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
-| eu_det | full | 12,024 | 1,402.2 | +213.8 / +42.0 | +599.7 / +17.1 | 84 min | 58eaf5b | pass |
+| eu_det | full | 16,578 | 1,943.6 | +160.0 / +46.8 | +573.3 / +17.8 | 58 min | 27af0d9 | pass |
+| eu_ang | full | 27,869 | 3,162.2 | +256.5 / +52.1 | +655.4 / +13.4 | 59 min | 27af0d9 | pass |
 | eu_fft_window | 512 points | 9,408 | 998.1 | +444.4 / +41.3 | +782.7 / +18.0 | 100 min | 82adbdc | pass |
 | eu_fft_stage0 | 512 points | 1,618 | 166.2 | +859.0 / +53.6 | +1,283.3 / +24.2 | 20 min | a3fb3f6 | pass |
 | eu_fft_stage1 | 512 points | 1,697 | 178.4 | +744.2 / +70.7 | +1,215.2 / +24.3 | 8 min | 82adbdc | pass |
@@ -278,10 +279,11 @@ no router DRC violation and no unrouted net. The setting was dropped again,
 and the table keeps the better first run. Inside eu_top cfg_i comes straight
 from eu_job's shadow registers, so this path has the whole period there.
 
-Angle estimation changed eu_job, eu_nci (the loan multiplexer in front of
-banks 0 to 17) and eu_det after their runs, and eu_ang is new, so those four
-have no layout of their current RTL. For every other unit the RTL that its
-run laid out is the current RTL.
+Angle estimation changed eu_nci after its runs (the loan multiplexer in front
+of banks 0 to 17), so eu_nci has no layout of its current RTL. For every
+other unit the RTL that its run laid out is the current RTL. The eu_ang,
+eu_det and eu_job runs at commit 27af0d9 ran side by side with 4, 2 and 2
+cores, peaking at 8.2, 4.8 and 2.9 GB.
 
 Two checks of the synthesized netlist run outside the test command.
 `make gate_x` starts the make synth netlist from X in Icarus with the ASAP7
@@ -292,9 +294,9 @@ with two-state flop models (syn/gate/asap7_flops.v), the platform's
 combinational cell models and the flops started from random state.
 syn/gate/flop_check.py first checks that every flop type of the netlist has
 a model. The build took 49 minutes on the loaded machine, with a peak of 5.3 GB.
-make gate_x and make gate_sim passed on the make synth netlist of the
-release 1.0 RTL (commit 263e95a) and have not been run on the RTL with
-angle estimation. Only top_ca_small at seed 1 has run on the netlist, without the
+make gate_x passed on the make synth netlist of the current RTL. make
+gate_sim passed on that of the release 1.0 RTL (commit 263e95a) and has not
+been run on the RTL with angle estimation. Only top_ca_small at seed 1 has run on the netlist, without the
 bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
@@ -314,7 +316,7 @@ that a user should know of.
 | False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4, and every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 10 minutes of CPU time (19 min of wall time on the loaded machine), so it is not in the test command. |
-| Angle estimation not yet closed | LAYOUT_PLACEHOLDER make gate_sim has not run on a netlist with angle estimation, and `.ci/run` has not been timed on two cores with the angle tests. Release 1.1 is not declared until these are done. |
+| Angle estimation not yet closed | eu_nci has no layout of its current RTL (see its miss above), make gate_sim has not run on a netlist with angle estimation, and `.ci/run` has not been timed on two cores with the angle tests. Release 1.1 is not declared until these are done. |
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. top_ang_abort_sweep places 84 aborts over an angle job at the top level, but never lands in the engine states El, SelQ, LqQ and Result. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
 | Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record, and at a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
