@@ -121,7 +121,7 @@ fixed seeds.
 | Standard-cell area per instance | at most 40,000 µm² | 35,811.0 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +360.4 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
-| top_ca_small on the make synth netlist of release 1.0 RTL (commit 263e95a, 262,750 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
+| top_ca_small on the make synth netlist (290,781 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 3,403 of 3,415 lines, 98.6% of branches | `make coverage` |
 | Test-plan cover points | every point hit | 266 of 266 | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11; best detector per CFAR order at 15 dB as in the paper | `make model_report` |
@@ -145,9 +145,9 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | eu_ang | 98.3% | 97.6% |
 | common | 100.0% | 98.9% |
 
-The frame row and make gate_sim were run on the release 1.0 RTL at commit
-263e95a and have not been run on the RTL with angle estimation. Every other
-row comes from the current RTL. Angle estimation
+The frame row was measured on the release 1.0 RTL at commit 263e95a and has
+not been run on the RTL with angle estimation. Every other row comes from
+the current RTL. Angle estimation
 leaves the cycles of a job without ANG_EN unchanged, which top_snapshots and
 the other performance tests show. The CI time was taken with up to three layouts
 running on the same machine and not kept off the two cores, at commit 3dd1563.
@@ -293,10 +293,9 @@ pready, pslverr and irq are known through reset and for 64 cycles after it.
 with two-state flop models (syn/gate/asap7_flops.v), the platform's
 combinational cell models and the flops started from random state.
 syn/gate/flop_check.py first checks that every flop type of the netlist has
-a model. The build took 49 minutes on the loaded machine, with a peak of 5.3 GB.
-make gate_x passed on the make synth netlist of the current RTL. make
-gate_sim passed on that of the release 1.0 RTL (commit 263e95a) and has not
-been run on the RTL with angle estimation. Only top_ca_small at seed 1 has run on the netlist, without the
+a model. The build took 50 minutes on the loaded machine, with a peak of 5.9 GB.
+make gate_x and make gate_sim passed on the make synth netlist of the
+current RTL, and before it on that of the release 1.0 RTL (commit 263e95a). Only top_ca_small at seed 1 has run on the netlist, without the
 bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
@@ -316,7 +315,7 @@ that a user should know of.
 | False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4, and every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 10 minutes of CPU time (19 min of wall time on the loaded machine), so it is not in the test command. |
-| Angle estimation not yet closed | eu_nci has no layout of its current RTL (see its miss above), make gate_sim has not run on a netlist with angle estimation, and `.ci/run` has not been timed on two cores with the angle tests. Release 1.1 is not declared until these are done. |
+| Angle estimation not yet closed | eu_nci has no layout of its current RTL (see its miss above), and `.ci/run` has not been timed on two cores with the angle tests. Release 1.1 is not declared until these are done. |
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. top_ang_abort_sweep places 84 aborts over an angle job at the top level, but never lands in the engine states El, SelQ, LqQ and Result. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
 | Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record, and at a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
