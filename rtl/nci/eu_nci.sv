@@ -51,7 +51,7 @@ module eu_nci
   logic [HalfBinW-1:0] half_mask_q;
   logic [ RegionW-1:0] regions_q;
   logic [   SpanW-1:0] span_q;
-  logic [         1:0] offset_q;
+  logic [  RangeW-1:0] start_bin_q;
   logic [HalfBinW-1:0] base_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -60,7 +60,7 @@ module eu_nci
       half_mask_q <= '0;
       regions_q   <= '0;
       span_q      <= '0;
-      offset_q    <= '0;
+      start_bin_q <= '0;
     end else if (flush_i) begin
       active_q <= 1'b0;
     end else if (start_i) begin
@@ -68,7 +68,7 @@ module eu_nci
       half_mask_q <= HalfBinW'((9'd1 << (cfg_i.fft_log2 - 4'd1)) - 9'd1);
       regions_q   <= RegionW'(5'd1 << (4'd9 - cfg_i.fft_log2));
       span_q      <= SpanW'(cfg_i.dcfar.ref_cells) + SpanW'(cfg_i.dcfar.guard);
-      offset_q    <= cfg_i.range_start[1:0];
+      start_bin_q <= cfg_i.range_start;
     end else if (done_o) begin
       active_q <= 1'b0;
     end
@@ -142,6 +142,9 @@ module eu_nci
   logic [ HalfBinW-1:0] sweep_base_q;
   logic [RangeCntW-1:0] sweep_left_q;
   logic [ AxiAddrW-1:0] sweep_addr_q;
+  logic                 sweep_fix_q;
+  logic [ AxiAddrW-1:0] sweep_step;
+  logic [ AxiAddrW-1:0] sweep_addr_next;
   logic [   LinesW-1:0] sweep_lines;
   logic                 sweep_final;
 
@@ -150,26 +153,38 @@ module eu_nci
                                                               : LinesW'(sweep_left_q);
   assign sweep_final = (sweep_left_q <= RangeCntW'(TileBins));
 
+  // The map address is the base at start_i and gains the range start in the
+  // next cycle, from registers, so no configuration input feeds the adder.
+  // One adder serves that step and the row steps.
+  assign sweep_step = sweep_fix_q ? AxiAddrW'({start_bin_q, 2'b00}) : AxiAddrW'(RowAddrStep);
+  assign sweep_addr_next = sweep_addr_q + sweep_step;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q      <= 1'b0;
+      sweep_fix_q  <= 1'b0;
       sweep_base_q <= '0;
       sweep_left_q <= '0;
       sweep_addr_q <= '0;
     end else if (flush_i) begin
-      sweep_q <= 1'b0;
+      sweep_q     <= 1'b0;
+      sweep_fix_q <= 1'b0;
     end else if (start_i) begin
       sweep_q      <= 1'b0;
+      sweep_fix_q  <= 1'b1;
       sweep_base_q <= '0;
       sweep_left_q <= cfg_i.range_count;
-      sweep_addr_q <= cfg_i.pm_base + AxiAddrW'({cfg_i.range_start, 2'b00});
+      sweep_addr_q <= cfg_i.pm_base;
+    end else if (sweep_fix_q) begin
+      sweep_fix_q  <= 1'b0;
+      sweep_addr_q <= sweep_addr_next;
     end else if (sweep_start) begin
       sweep_q <= 1'b1;
     end else if (row_freed) begin
       sweep_q      <= 1'b0;
       sweep_base_q <= sweep_base_q + base_step;
       sweep_left_q <= sweep_left_q - RangeCntW'(TileBins);
-      sweep_addr_q <= sweep_addr_q + AxiAddrW'(RowAddrStep);
+      sweep_addr_q <= sweep_addr_next;
     end
   end
 
@@ -259,7 +274,7 @@ module eu_nci
       .half_mask_i    (half_mask_q),
       .lines_i        (sweep_lines),
       .base_i         (sweep_base_q),
-      .offset_i       (offset_q),
+      .offset_i       (start_bin_q[1:0]),
       .row_addr_i     (sweep_addr_q),
       .stride_i       (cfg_i.pm_row_stride),
       .final_i        (sweep_final),
@@ -390,6 +405,7 @@ module eu_nci
   `EU_ASSERT(rows_ready_bounded, rows_ready_q <= regions_used_q)
   `EU_ASSERT(region_freed_when_used, row_freed |-> regions_used_q != '0)
   `EU_ASSERT(take_when_active, acc_take |-> active_q)
+  `EU_ASSERT(sweep_fix_alone, sweep_fix_q |-> !sweep_start && !row_freed)
   `EU_ASSERT(take_pair_in_half, acc_take |-> (in_i.k & ~half_mask_q) == '0)
   `EU_ASSERT(filled_while_used, acc_filled |-> rows_ready_q < regions_used_q)
   `EU_ASSERT(done_after_last_row, done_o |-> active_q && !sweep_q && rows_ready_q == '0)
