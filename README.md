@@ -61,6 +61,8 @@ issues below.
 
 ## Layout
 
+The repository is laid out as follows.
+
 | Folder       | Contents                                                        |
 |--------------|-----------------------------------------------------------------|
 | rtl/         | Package, top level, one folder per unit, common library, rtl/eu.f |
@@ -85,7 +87,7 @@ before make coverage because the tests leave the coverage data. It needs
 Verilator 5 with verilator_coverage, slang, Yosys with read_slang, sby with
 yosys-smtbmc, yosys-abc and bitwuzla, gcc, ccache and Python 3 with NumPy.
 Verilator's C++ is compiled through ccache, so a mutant build recompiles
-only the files its fault changes.
+only the files its fault changes. The targets are listed below.
 
 | Target | What it runs |
 |---|---|
@@ -106,7 +108,7 @@ fixed seeds.
 | FFT input rate, 256 x 128 x 16 job, read latency 120 to 200, random stalls, aligned start | at least 90% | 99.6% | `make top_perf_aligned` |
 | Same job, range start 237 | at least 90% | 99.6% | `make top_perf_unaligned` |
 | Frame of 1,024 x 256 x 192: one instance's 256 x 256 x 192 job, both passes, OS range CFAR, read latency 120 to 200, random stalls | about 16 ms | 15.01 ms (6,379,500 cycles), 0 mismatching bytes | `make top_frame` |
-| Window-table load, D = 512, fixed read latency of 200 cycles | about 600 cycles | 265 cycles | `make top_win_load` |
+| Window-table load, D = 512, fixed read latency of 200 cycles | at most 600 cycles | 265 cycles | `make top_win_load` |
 | False alarms in 1,000,448 exponential cells, Sum-2, P = 16, kn = 16, RTL range pass | 60 to 140 | 116 | `make top_false_alarm` |
 | FFT error power below a full-scale tone's bin, D = 512 | at least 80 dB | 91.2 dB | `make stats_fft` |
 | OS multiplier, Monte Carlo against closed form, N = 32, k = 24 | within 10% | 0.4% | `make stats_alpha` |
@@ -127,7 +129,7 @@ fixed seeds.
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11; best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min | 44 min 8 s | `.ci/run` |
 
-Coverage by unit, from the whole test suite, is listed below. Four
+Coverage by unit, from the whole test suite (`make coverage`), is listed below. Four
 exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 
 | Unit | Lines | Branches |
@@ -159,8 +161,8 @@ Carlo at Pfa = 10^-4 with 100/Pfa trials, the scale of the false-alarm test
 and the Sum-CFAR paper's N = 32 comparison. It is not one of the tests. It
 takes about 60 to 80 s of CPU time and fails when its Sum-2 scale differs from
 the one top_false_alarm uses (EU_FALSE_ALARM_M and EU_FALSE_ALARM_E in
-dv/model/eu_mc.h). Where it differs from the paper is described in
-doc/architecture.rst, section 8.
+dv/model/eu_mc.h). Where it differs from the paper is described in the microarchitecture,
+section 8.
 
 `make synth` runs Yosys and OpenSTA with the slow-corner RVT Liberty files
 and the SRAM macros of the ASAP7 platform in the OpenROAD flow ($FLOW_HOME),
@@ -189,15 +191,17 @@ units are listed below (eu_top's glue adds 40.7 µm²).
 `make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7,
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
 and maximum delays on every port, no exceptions), at the WC and BC corners.
-eu_top as a whole is not laid out, because its 290,781 cells are several
-times the 60,000 that take 18 GB here. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
+eu_top as a whole is not laid out, because its 290,781 cells are more than
+eight times the 33,910 of eu_nci, whose layout peaked at 16.2 GB of the
+machine's 23 GB. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
 eu_nci, eu_rd, eu_wr and eu_ang are laid out at full size, and eu_cfe in the
 EU_REDUCED build (RefMax 8). eu_fft is laid out at full size (512 points) by
 its parts, each with the parameters it has in eu_fft: the window, the nine
 butterfly stages with their twiddle tables (eu_fft_stage0 to 8), the eight
 delay commutators (eu_fft_delay1 to 128) and the Doppler-cube writer. The
 control logic of eu_fft itself is in no part. `make pnr-eu_cfe_list` lays
-out eu_cfe_list alone at full size (63,899 cells after the flow's synthesis).
+out eu_cfe_list alone at full size (63,899 cells after the flow's synthesis,
+the step where that run was stopped).
 syn/pnr/pnr_report.py fails on an unrouted net, a router DRC violation,
 negative setup or hold slack at either corner, a flow that exited with an
 error, or a missing or unparsed report.
@@ -307,17 +311,17 @@ that a user should know of.
 |---|---|
 | eu_nci misses WC setup | After two runs eu_nci still misses setup at the WC corner. The best, at commit 51edbfe, misses by 5.8 ps (TNS -18.0 ps) on the recovery check of its asynchronous reset. The second, at 263e95a, misses by 10.4 ps on an input path through hold buffers and a 40-bit add. Both are described under the layout table. Both failing paths start at a unit input that the unit SDC delays by 30% of the period and that hold repair pads, so the fix is expected in the RTL (a registered copy of the start address, or a shorter path from the reset input) or in how the unit SDC models inputs that come from registers. Release 1.0 is not declared while this stands. |
 | eu_fft control logic not laid out | The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. `make pnr-eu_fft` runs the 19 parts one after another. |
-| eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 15.5 GB for eu_nci's 33,633, so eu_cfe_list is expected to need more than the machine's 23 GB. At RefMax 16 eu_cfe has 53,925 cells. |
+| eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run past the flow's synthesis. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 15.5 GB for eu_nci's 33,633, so eu_cfe_list is expected to need more than the machine's 23 GB. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason, and the 15 hold buffers on eu_nci's reset input make its failing recovery path. |
-| Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as doc/interface.rst section 3.1 states. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
+| Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2); deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
 | Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. tb_rd sends only single-run window commands, as eu_fft does. |
-| False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4, and every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
+| False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4 (`make stats_scale`). Every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 10 minutes of CPU time (19 min of wall time on the loaded machine), so it is not in the test command. |
 | Angle estimation not yet closed | eu_nci has no layout of its current RTL (see its miss above), and `.ci/run` has not been timed on two cores with the angle tests. Release 1.1 is not declared until these are done. |
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. top_ang_abort_sweep places 84 aborts over an angle job at the top level, but never lands in the engine states El, SelQ, LqQ and Result. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
 | Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. |
-| Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record, and at a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
+| Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
 | 256-byte rings across 4 KB | RING_BASE is 128-byte aligned, so with DESC_SIZE = 256 and a base that is not a multiple of 256 a descriptor fetch crosses a 4-KB boundary and is split into two bursts, as the specification allows. tb_job draws such bases, but no top-level test places a ring that way, so the split fetch through eu_rd is not run. |
 | Mutant runs | A mutant's test stops at its first failed check, so a test that fails and would then hang counts as a kill. No mutant of the table does this. |
