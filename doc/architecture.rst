@@ -10,11 +10,13 @@ Eupen-RSP microarchitecture
 =========
 
 Eupen-RSP is built from eleven units around two AXI engines. The Doppler pass
-streams the cube through the corner turn, the FFT and the channel
-integrator, and the range pass streams the power map through the line
-buffer, the shared estimator and the peak check. One job runs at a time, and
-eu_job sequences its passes. The block has one clock domain at 425 MHz and
-one asynchronous active-low reset.
+streams the cube through the corner turn, the FFT and the channel integrator,
+and the range pass streams the power map through the line buffer, the shared
+estimator and the peak check. With angle estimation enabled, eu_ang works on
+the snapshot that eu_det gathers for each record, in accumulator banks that
+eu_nci lends for the range pass. One job runs at a time, and eu_job sequences
+its passes. The block has one clock domain at 425 MHz and one asynchronous
+active-low reset.
 
 The data flow is shown below.
 
@@ -29,10 +31,12 @@ The data flow is shown below.
                         |     ^ |                                  | candidates
                         |     | +<---------------------------------+
                         |     v confirmed detections
-                        +--> eu_det --+
-      AXI AW/W/B <-- eu_wr <----------+-- Doppler cube (eu_fft), power map (eu_nci),
-                                          records and snapshots (eu_det),
-                                          completion (eu_job)
+                        +--> eu_det <--> eu_ang <-- channel table (eu_rd)
+                               |           ^
+                               |           +-- accumulator banks lent by eu_nci
+      AXI AW/W/B <-- eu_wr <---+-- Doppler cube (eu_fft), power map (eu_nci),
+                                   records and snapshots (eu_det),
+                                   completion (eu_job)
 
 The units are listed below.
 
@@ -109,7 +113,8 @@ the state they use.
 =========  ========  ===============================================
 Client     Unit      Use
 =========  ========  ===============================================
-desc       eu_job    Descriptor fetch, 24 elements
+desc       eu_job    Descriptor fetch, 24 elements, or 36 with
+                     DESC_SIZE = 256
 window     eu_fft    Window table, D/2 elements (Doppler pass)
 window     eu_ang    Channel table, 2C elements (range pass, ANG_EN)
 tile       eu_ct     One command per tile row: V bins, D chirps, C channels
@@ -167,19 +172,18 @@ tile row, 16 bins by D chirps. The last tile row can hold V < 16 valid
 bins. Its absent bins are never fetched, written, read or transformed, and
 their corner-turn slots count as free at once.
 
-eu_ct holds 8192 samples. Slots are reused in the order they are freed: the
+eu_ct holds 8192 samples. Slots are reused in the order they are freed. The
 k-th sample written for a tile goes to the slot that held the k-th sample
-read from the tile before it in the same region. Because both the write
-order (chirp-major) and the read order (bin-major, in FFT input order) are
-bit permutations of the sample index, the slot address of every tile is a
-bit permutation of its write index, composed once more at each reuse. At
-D = 512 one tile fills the buffer. At smaller D the buffer holds
-8192/(16·D) regions, so tile t+1 is written while tile t is read. Storage is
-16 banks of 512 samples with an XOR bank function whose columns are
-distinct and non-zero, which keeps the four samples of a write beat and the two samples
-of an FFT read in different banks under every permutation. A write that
-meets a read on a bank waits in a short queue, and the FFT read has
-priority.
+read from the tile before it in the same region. Because both the write order
+(chirp-major) and the read order (bin-major, in FFT input order) are bit
+permutations of the sample index, the slot address of every tile is a bit
+permutation of its write index, composed once more at each reuse. At D = 512
+one tile fills the buffer. At smaller D the buffer holds 8192/(16·D) regions,
+so tile t+1 is written while tile t is read. Storage is 16 banks of 512
+samples with an XOR bank function whose columns are distinct and non-zero.
+This keeps the four samples of a write beat and the two samples of an FFT
+read in different banks under every permutation. A write that meets a read on
+a bank waits in a short queue, and the FFT read has priority.
 
 A flush clears the slot credits, the read and write positions and the
 output queue of eu_ct in one cycle. eu_ct accepts no reservation while
@@ -225,21 +229,20 @@ writes the returned decision into bit 31. It then writes the tile row out
 Doppler-major, one command per Doppler bin, starting each bin as soon as the
 last line's decision for it is in.
 
-The accumulator holds 512/D tile rows. At D = 512 the sweep and write-out
-run between tile rows and stall the FFT for 16·(D + 2W) cycles of sweep
-plus the part of the power-map write-out that does not overlap the last
-line's sweep. With 32 writes outstanding at 200 cycles of response latency
-the write-out of 512 bursts takes about 3,300 cycles, so the stall is up to
-about 1.7% at 192 channels (7,639 cycles per tile row at W = 8 in
-top_perf_d512). At smaller D the tile row just finished
-is swept and written out from one region while the next one accumulates in
-another. The port budget per cycle is two reads and two writes for
-accumulation, with priority, two reads and one write for the sweep (the
-power of a cell is read again when its decision is written) and up to
-four reads for the write-out. The accumulator has 32 banks of 256 words,
-selected by two bits of the tile slot, the half of the line and two bits of
-the pair index, which keeps accumulation free of conflicts. The sweep and
-write-out retry.
+The accumulator holds 512/D tile rows. At D = 512 the sweep and write-out run
+between tile rows and stall the FFT for 16·(D + 2W) cycles of sweep plus the
+part of the power-map write-out that does not overlap the last line's sweep.
+With 32 writes outstanding at 200 cycles of response latency the write-out of
+512 bursts takes about 3,300 cycles, so the stall is up to about 1.7% at 192
+channels. The measured stall is 7,603 cycles per tile row at W = 8 (make
+top_perf_d512). At smaller D the tile row just finished is swept and written
+out from one region while the next one accumulates in another. The port
+budget per cycle is two reads and two writes for accumulation, with priority,
+two reads and one write for the sweep (the power of a cell is read again when
+its decision is written) and up to four reads for the write-out. The
+accumulator has 32 banks of 256 words, selected by two bits of the tile slot,
+the half of the line and two bits of the pair index, which keeps accumulation
+free of conflicts. The sweep and write-out retry.
 
 4. Range pass
 =============
@@ -304,7 +307,7 @@ Store              Contents                  kbit
 Corner turn        8192 x 32, banked         256
 Tile accumulator   8192 x 32, banked         256
 Line buffer        3 x 1024 x 32             96
-FFT delay lines    stages 3 to 7, 5 RFs      20.6
+FFT delay lines    stages 3 to 7, 8 RFs      20.6
 Window table       2 x 32 x 128              8.6
 Doppler-cube buf   128 x 128                 16
 Write-data FIFO    64 x 145, 3 macros        12
@@ -445,6 +448,8 @@ stats_compare   stats_compare   Rate of each multiplier on fresh windows, CA
 stats_scale     stats_scale     Sum_2 scale in M and E, 60 to 140 false alarms
                                 in 10^6 fresh trials
 stats_fft       stats_fft       FFT error power against NumPy
+stats_ang       stats_ang       Angle FFT error power at A = 128 against
+                                NumPy, peaks and Lq values of whole grids
 ==============  ==============  ==============================================
 
 The comparison follows section 4 of the paper. Targets are Swerling I, so a

@@ -59,9 +59,9 @@ the fix.
        which halves accumulation and drops the FFT input to about 53%.
      - High
      - The port budget is fixed (accumulation 2 reads and 2 writes with
-       priority, sweep 1 and 1, write-out up to 4 reads in another region)
-       and the banking keeps accumulation free of conflicts. An assertion
-       checks that accumulation never waits.
+       priority, sweep 2 reads and 1 write, write-out up to 4 reads in
+       another region) and the banking keeps accumulation free of conflicts.
+       An assertion checks that accumulation never waits.
      - top_perf_aligned, tb_nci, and the eu_nci assertions that accumulation
        never shares a bank
    * - 5
@@ -138,14 +138,12 @@ the fix.
        it with 16-bit outputs.
      - Low
      - Round half to even. Error power is the mean squared error per output
-       bin against the output power of a full-scale tone's bin. A probe of
-       the model with round half up still gave 90.9 dB at 512 points, so the
-       bias alone would not have broken the bound with this datapath.
+       bin against the output power of a full-scale tone's bin.
      - stats_fft
    * - 15
-     - Mirrored range edge: with P = 4 and G = 1 the earlier reference cells
-       of a target at range index 2 were mapped onto cells 0 to 3, which hold
-       the target and its guard cells. The threshold was then at least
+     - With the mirrored range edge, P = 4 and G = 1, the earlier reference
+       cells of a target at range index 2 were mapped onto cells 0 to 3,
+       which hold the target and its guard cells. The threshold was then at least
        2.16·x, so a target near the edge was never detected.
      - High
      - A missing cell at -d is replaced by cell P + 2G + 1 - d and a missing
@@ -219,20 +217,20 @@ requirements and the plan alone. The findings are listed below.
      - The stall is stated as the sweep plus the write-out beyond it, up to
        about 1.7% at 192 channels. The frame budget uses D = 256, where the
        sweep overlaps accumulation.
-     - top_perf_d512 (7,639 cycles per tile row), top_frame
+     - top_perf_d512 (7,603 cycles per tile row), top_frame
    * - 21
      - The window-load bound named the end of the table load, which cannot
        be seen at the ports.
      - Low
-     - The bound is stated from port events: the last data beat of the
+     - The bound is stated from port events. The last data beat of the
        window run returns within 600 cycles of its first read address at
        D = 512 and a fixed latency of 200 cycles.
      - top_win_load, tb_fft
    * - 22
-     - An abort in the first cycles of a D = 512 window load: the read engine
-       withdraws a waiting reservation in the first flush cycle, so a client
-       that still accepted one in that cycle would disagree with it by one
-       burst and never go idle.
+     - An abort arrives in the first cycles of a D = 512 window load. The
+       read engine withdraws a waiting reservation in the first flush cycle,
+       so a client that still accepted one in that cycle would disagree with
+       it by one burst and never go idle.
      - Low
      - The read engine holds every reservation valid low while flush is
        high, so no reservation handshake completes during a flush. eu_fft,
@@ -258,9 +256,10 @@ budgets. The findings are listed below.
      - Test or run
    * - 23
      - At C = 192 and a 4 x 64 grid the gather takes about 740 cycles per
-       detection at a read latency of 120, not 1,169. The engine estimate
-       left out the real cost of the power sweep (four squares per two
-       words) and the drains of ten stages, so the engine needs 1,050 to
+       detection at a read latency of 120, not the 1,167 that top_snapshots
+       measures with the memory model of the requirements. The engine
+       estimate left out the real cost of the power sweep (four squares per
+       two words) and the drains of ten stages, so the engine needs 1,050 to
        1,130 cycles and the 10% target had no fixed figure to be checked
        against.
      - High

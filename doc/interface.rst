@@ -440,11 +440,11 @@ The codes are listed below.
 ====  ========  ============================================================
 Code  Name      Meaning
 ====  ========  ============================================================
-1     OK        The job ran to the end
-2     CONFIG    Validation failed; RULE gives the rule
-3     AXI       An error response was received; ERR_ADDR and ERR_INFO name
-                the first one
-4     ABORTED   Software aborted the job
+1     OK        The job ran to the end.
+2     CONFIG    Validation failed. RULE gives the rule.
+3     AXI       An error response was received. ERR_ADDR and ERR_INFO name
+                the first one.
+4     ABORTED   Software aborted the job.
 ====  ========  ============================================================
 
 The counts are those of the job up to its end. For a descriptor that ended
@@ -632,7 +632,7 @@ therefore never enter its estimate. With EDGE = 1 (full side alone) the CUTs
 0 to W-1 use only their lagging side, the CUTs R-W to R-1 only their
 leading side, and the others both. One-sided CUTs use the edge rank KE and
 the edge scale of RESCALE. When R < 2W, a CUT that is both within W of the
-start and within W of the end uses the lagging side; validation rule 11
+start and within W of the end uses the lagging side. Validation rule 11
 prevents this case.
 
 10.2 Statistic
@@ -654,13 +654,15 @@ SUM    sum of the K smallest of the 2P/n group sums     sum of the KE smallest o
                                                         group sums of the side
 =====  ===============================================  ==================================
 
-These are the cell-averaging, greatest-of, smallest-of, ordered-statistic
-and censored mean-level detectors of the CFAR thesis (chapter on CFAR
-processors), and the ordered-sum detector of the Sum-CFAR paper (section on
-the proposed detector). For SUM each side is divided into P/n groups of n
-adjacent cells, which tile the side from end to end (cells i-W to i-W+n-1
-form one leading group, cells i+G+1 to i+G+n one lagging group). Equal
-values are legal everywhere. With K = p the result equals the CA sum.
+These are the cell-averaging, greatest-of, smallest-of, ordered-statistic and
+censored mean-level detectors of the CFAR thesis ("Combatting Inherent
+Vulnerabilities of CFAR Algorithms and a New Robust CFAR Design", chapter IV,
+sections B and C), and the ordered-sum detector of the Sum-CFAR paper ("A
+CFAR Algorithm Based on Summations Processing", section 2). For SUM each side
+is divided into P/n groups of n adjacent cells, which tile the side from end
+to end (cells i-W to i-W+n-1 form one leading group, cells i+G+1 to i+G+n one
+lagging group). Equal values are legal everywhere. With K = p the result
+equals the CA sum.
 
 10.3 Threshold and decision
 ---------------------------
@@ -725,9 +727,9 @@ power-map words. Of two equal neighbours exactly one can survive.
 Detections outside [REP_START, REP_START + REP_COUNT) are discarded and not
 counted anywhere. The others are numbered in (Doppler, range) order, that is
 by k first and then by r, from 0. Detection i is written as record i when
-i < REC_LIMIT. A detection with i ≥ REC_LIMIT is dropped: it sets
-OVERFLOW and increments DROPPED, and no memory is written for it and nothing
-is gathered for it.
+i < REC_LIMIT. A detection with i ≥ REC_LIMIT is dropped, which sets
+OVERFLOW and increments DROPPED. Nothing is gathered or written to memory
+for it.
 
 With SNAP_EN = 1 or ANG_EN = 1 the C elements of every record's cell are
 gathered from the Doppler cube. With SNAP_EN = 1 they are written as the
