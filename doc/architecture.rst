@@ -235,8 +235,10 @@ part of the power-map write-out that does not overlap the last line's sweep.
 With 32 writes outstanding at 200 cycles of response latency the write-out of
 512 bursts takes about 3,300 cycles, so the stall is up to about 1.7% at 192
 channels. The measured stall is 7,603 cycles per tile row at W = 8 (make
-top_perf_d512). At smaller D the tile row just finished is swept and written
-out from one region while the next one accumulates in another. The port
+top_perf_d512). It is less than the 8,448 cycles of the sweep, because
+PERF_STALL counts only the cycles in which an FFT output is waiting. At
+smaller D the tile row just finished is swept and written out from one
+region while the next one accumulates in another. The port
 budget per cycle is two reads and two writes for accumulation, with priority,
 two reads and one write for the sweep (the power of a cell is read again when
 its decision is written) and up to four reads for the write-out. The
