@@ -125,6 +125,10 @@ module tb_nci;
     if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
   endtask
 
+  function automatic string verdict(input int unsigned begin_errors);
+    return (errors == begin_errors) ? "" : $sformatf(" FAILED, %0d errors", errors - begin_errors);
+  endfunction
+
   function automatic int unsigned rand_range(input int unsigned low, input int unsigned high);
     return low + ($urandom % (high - low + 1));
   endfunction
@@ -429,6 +433,31 @@ module tb_nci;
     if (bad != 0) fail($sformatf("%0d power-map words wrong", bad));
   endtask
 
+  // A job cut short may leave any part of its map written, and nothing else
+  task automatic check_inside_map(input string name);
+    int unsigned stray;
+    stray = 0;
+    foreach (memory[address]) begin
+      longint unsigned offset;
+      longint unsigned column;
+      bit              in_map;
+      in_map = 1'b0;
+      if (address >= longint'(cfg.pm_base)) begin
+        offset = address - longint'(cfg.pm_base);
+        column = offset % longint'(cfg.pm_row_stride);
+        in_map = (offset / longint'(cfg.pm_row_stride) < longint'(doppler_bins))
+              && (column >= 4 * longint'(range_start))
+              && (column < 4 * (longint'(range_start) + longint'(range_count)));
+      end
+      if (!in_map) begin
+        stray++;
+        if (stray <= 5) begin
+          fail($sformatf("%s: byte %0h written outside the power map", name, address));
+        end
+      end
+    end
+  endtask
+
   // ===========================================================================
   // Bank loan
   // ===========================================================================
@@ -549,6 +578,18 @@ module tb_nci;
     cfg.pm_row_stride   = 32'((4 * (start_bin + count) + 15) / 16 * 16 + 16 * rand_range(0, 3));
   endtask
 
+  // Moves the map of the configured job to base, whose last byte must stay
+  // inside the 40-bit address space
+  task automatic place_map(input logic [AxiAddrW-1:0] base);
+    longint unsigned map_end;
+    cfg.pm_base = base;
+    map_end = longint'(base) + (longint'(doppler_bins) - 1) * longint'(cfg.pm_row_stride)
+            + 4 * (longint'(range_start) + longint'(range_count));
+    if (map_end > (longint'(1) << AxiAddrW)) begin
+      fail($sformatf("map at %0h leaves the address space", base));
+    end
+  endtask
+
   task automatic launch(input int unsigned style);
     build_tokens(style);
     memory.delete();
@@ -568,14 +609,20 @@ module tb_nci;
     running <= 1'b1;
   endtask
 
-  task automatic run_job(input string name, input int unsigned style);
+  // settle is the number of idle cycles after done and the last response,
+  // before the job is checked and the next one may start
+  task automatic run_job(input string name, input int unsigned style,
+                         input int unsigned settle = 80);
     int unsigned begin_cycle;
+    int unsigned begin_errors;
     int unsigned limit;
     launch(style);
     begin_cycle = cycle;
+    begin_errors = errors;
     limit = 200000 + 40 * token_queue.size();
     while (done_count == 0 && cycle - begin_cycle < limit) @(posedge clk);
-    repeat (80) @(posedge clk);
+    while ((ack_due.size() != 0 || cmd_open) && cycle - begin_cycle < limit) @(posedge clk);
+    repeat (settle) @(posedge clk);
     running <= 1'b0;
     if (done_count != 1) fail($sformatf("%s: done pulsed %0d times", name, done_count));
     if (busy) fail($sformatf("%s: busy after done", name));
@@ -585,9 +632,9 @@ module tb_nci;
       fail($sformatf("%s: saturation count %0d expected %0d", name, sat_count, expected_sat));
     end
     check_power_map();
-    $display("%-12s D=%0d R=%0d start=%0d C=%0d W=%0d sat=%0d cycles=%0d stall=%0d", name,
-             doppler_bins, range_count, range_start, channels, span, expected_sat,
-             cycle - begin_cycle, stall_cycles);
+    $display("%-12s D=%0d R=%0d start=%0d base=%0h C=%0d W=%0d sat=%0d cycles=%0d stall=%0d%s",
+             name, doppler_bins, range_count, range_start, cfg.pm_base, channels, span,
+             expected_sat, cycle - begin_cycle, stall_cycles, verdict(begin_errors));
   endtask
 
   // A job cut short by a flush, or by a reset, in mid-traffic
@@ -616,6 +663,29 @@ module tb_nci;
     @(posedge clk);
     if (busy) fail("busy after the interruption");
     $display("%-12s after %0d cycles", by_reset ? "reset" : "flush", wait_cycles);
+  endtask
+
+  // A flush in the delay-th cycle after start_i, held only until busy falls
+  task automatic flush_after_start(input string name, input int unsigned delay);
+    int unsigned begin_errors;
+    begin_errors = errors;
+    launch(1);
+    repeat (delay - 1) @(posedge clk);
+    flush   <= 1'b1;
+    running <= 1'b0;
+    @(posedge clk);
+    while (busy) @(posedge clk);
+    flush <= 1'b0;
+    token_queue.delete();
+    dec_queue.delete();
+    ack_due.delete();
+    cmd_open = 1'b0;
+    @(posedge clk);
+    if (busy) fail($sformatf("%s: busy after the flush", name));
+    if (done_count != 0) fail($sformatf("%s: done after the flush", name));
+    check_inside_map(name);
+    $display("%-12s start=%0d base=%0h flushed in cycle %0d after start%s", name, range_start,
+             cfg.pm_base, delay, verdict(begin_errors));
   endtask
 
   initial begin
@@ -685,6 +755,58 @@ module tb_nci;
     wr_rate  = 100;
     configure(7, 0, 64, 16, 6);
     run_job("rate_d128", 1);
+
+    // First map row at the range limits, on bases whose ones carry into bit 39
+    configure(5, 0, 20, 2, 4);
+    place_map(40'hFF_FFF0_0000);
+    run_job("map_start0", 0);
+    configure(5, 1, 37, 1, 4);
+    place_map(40'hA5_0000_1230);
+    run_job("map_start1", 1);
+    configure(6, 3, 14, 2, 4);
+    place_map(40'h00_0000_0000);
+    run_job("map_start3", 0);
+    configure(5, 1023, 1, 2, 4);
+    place_map(40'h7F_FFFF_FFF0);
+    run_job("map_start1023", 1);
+    configure(5, 4, 29, 1, 4);
+    place_map(40'h7F_FFFF_FFF0);
+    run_job("map_carry4", 0);
+    configure(5, 512, 16, 1, 4);
+    place_map(40'h7F_FFFF_F800);
+    run_job("map_carry512", 1);
+    configure(5, 511, 2, 3, 4);
+    place_map(40'h3F_FFFF_F810);
+    run_job("map_start511", 0);
+    configure(7, 1008, 16, 1, 4);
+    place_map(40'hFF_FFF0_0000);
+    run_job("map_start1008", 1);
+
+    // Flush in the first and second cycle after start_i, then a job with
+    // another base and range start
+    configure(5, 901, 40, 1, 4);
+    place_map(40'h7F_FFFF_FFF0);
+    flush_after_start("flush_early1", 1);
+    configure(5, 6, 30, 2, 4);
+    place_map(40'h01_0000_0000);
+    run_job("after_flush1", 0);
+    configure(5, 517, 23, 1, 4);
+    place_map(40'h5A_5A5A_5A50);
+    flush_after_start("flush_early2", 2);
+    configure(5, 2, 9, 1, 4);
+    place_map(40'h7F_FFFF_FFF0);
+    run_job("after_flush2", 1);
+
+    // Back-to-back jobs whose range start and base differ
+    configure(5, 777, 33, 2, 4);
+    place_map(40'h7F_FFFF_FF00);
+    run_job("back_first", 0, 1);
+    configure(5, 5, 12, 1, 4);
+    place_map(40'h80_0000_0100);
+    run_job("back_second", 1, 1);
+    configure(5, 1019, 5, 1, 4);
+    place_map(40'h7F_FFFF_FFF0);
+    run_job("back_third", 0);
 
     if (errors == 0) begin
       $display("TEST PASSED");
