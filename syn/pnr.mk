@@ -49,6 +49,11 @@ pnr_floorplan = $(if $(PNR_UTILIZATION_$1),CORE_UTILIZATION=$(PNR_UTILIZATION_$1
 PNR_UTILIZATION_eu_fft_delay64  := 15
 PNR_UTILIZATION_eu_fft_delay128 := 15
 
+# The hold padding of the loan port's inputs brings eu_nci to about 14,000
+# hold buffers, and at 40 percent one of them found no legal site after the
+# clock tree.
+PNR_UTILIZATION_eu_nci := 32
+
 # =============================================================================
 # Flow
 # =============================================================================
