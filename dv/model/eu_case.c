@@ -1356,6 +1356,7 @@ static void case_abort_err(void) {
 #include "eu_case_cover.c"
 #include "eu_case_sweep.c"
 #include "eu_case_ang.c"
+#include "eu_case_ang_abort.c"
 
 typedef struct {
   const char *name;
@@ -1392,7 +1393,7 @@ static const case_entry_t cases[] = {
     {"ang_overflow", case_ang_overflow},   {"ang_reset", case_ang_reset},
     {"ang_abort_sweep", case_ang_abort_sweep}, {"ang_random", case_ang_random},
     {"ang_perf", case_ang_perf},           {"ang_perf_fixed", case_ang_perf_fixed},
-    {"ang_perf_wide", case_ang_perf_wide}};
+    {"ang_perf_wide", case_ang_perf_wide}, {"ang_abort_engine", case_ang_abort_engine}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

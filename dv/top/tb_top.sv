@@ -1222,6 +1222,7 @@ module tb_top
 
   `include "tb_random.svh"
   `include "tb_sweep.svh"
+  `include "tb_ang_abort.svh"
 
   // ===========================================================================
   // Register checks
@@ -1396,6 +1397,10 @@ module tb_top
     for (int phase = 0; phase < phases; phase++) begin
       // A fresh clock edge for the first APB access of the phase (see run_steps)
       @(posedge clk);
+      if (eu_dpi_knob("engine_steps") != 0) begin
+        run_ang_engine(phase);
+        continue;
+      end
       if (eu_dpi_knob("sweep") != 0) begin
         run_sweep(phase);
         continue;

@@ -110,7 +110,7 @@ $(RANDOM_TESTS): top_random_%: $(VERIF_OBJ)/Vtb_top
 # Rings of 256-byte descriptors with ANG_EN, 32-byte records and channel
 # tables, each job compared with the model. make list-ang-tests names them.
 TOP_ANG_TESTS := ang_formats ang_grids ang_modes ang_table ang_latency ang_errors \
-                 ang_overflow ang_reset ang_abort_sweep ang_perf
+                 ang_overflow ang_reset ang_abort_sweep ang_perf ang_abort_engine
 ANG_RANDOM_SEEDS := 1 2 3 4
 ANG_TESTS := $(addprefix top_,$(TOP_ANG_TESTS)) $(addprefix top_ang_random_,$(ANG_RANDOM_SEEDS))
 
@@ -128,6 +128,10 @@ $(addprefix top_ang_random_,$(ANG_RANDOM_SEEDS)): top_ang_random_%: $(VERIF_OBJ)
 
 list-ang-tests:
 	@echo $(ANG_TESTS)
+
+# Aborts in every cycle of one engine run
+$(VERIF_LIB): dv/model/eu_case_ang_abort.c
+$(VERIF_OBJ)/Vtb_top: dv/top/tb_ang_abort.svh
 
 # Cycles per detection of the range pass with ANG_EN and SNAP_EN against
 # SNAP_EN alone at C = 192: the requirements' memory model with a 4 x 64 grid
