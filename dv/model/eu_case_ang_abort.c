@@ -6,22 +6,23 @@
  * eu_case_ang.c, whose sweep state and helpers it shares. */
 
 /* Sweep step of this case: cycles after the address of record ENGINE_RECORD - 1 */
-#define SWEEP_ENGINE   7
-#define ENGINE_STEPS   100
-#define ENGINE_RECORD  2
-#define ENGINE_TARGETS 5
+#define SWEEP_ENGINE     7
+#define ENGINE_RECORD    2
+#define ENGINE_TARGETS   5
+#define ENGINE_CHANNELS  8
+#define ENGINE_STEPS_EL  62
+#define ENGINE_STEPS_ONE 62
 
-/* Both passes at D = 32 over one tile row of eight channels on a 2 x 8 grid
- * with E = 4. Five targets share Doppler row 12, three range bins apart, so
- * their records follow one another and each gather is done while the engine
- * still works on the record before. */
-static eu_desc_t engine_template(void) {
+/* A range-only job at D = 32 over 16 range bins of eight channels on a grid
+ * of ROWS by 8. Five targets share Doppler row 12, three range bins apart,
+ * so their records follow one another and each gather is done while the
+ * engine still works on the record before. */
+static eu_desc_t engine_template(unsigned rows, unsigned e_log2) {
   eu_grid_t       grid;
   eu_ang_target_t target[ENGINE_TARGETS];
-  eu_desc_t       d = job_default(5, 8, 300, 16);
-  d.combine         = EU_COMBINE_OR;
+  eu_desc_t       d = ang_range_job(5, ENGINE_CHANNELS, 300, 16);
   d.rec_limit       = 32;
-  ang_set(&d, 3, 2, 2, 0x7F, 0x1F);
+  ang_set(&d, 3, rows, e_log2, 0x7F, 0x1F);
   layout_t l = layout_for(&d);
   ang_place(&d, &l);
   eu_grid_init(&grid, &d, 2);
@@ -29,19 +30,37 @@ static eu_desc_t engine_template(void) {
   eu_grid_table(S.init, &grid, d.tbl_base);
   for (unsigned t = 0; t < ENGINE_TARGETS; t++) {
     memset(&target[t], 0, sizeof(target[t]));
-    target[t].r   = 301 + 3 * t;
-    target[t].k   = 12;
-    target[t].az  = 1 + t;
-    target[t].el  = t % 4;
-    target[t].amp = 4000.0 + 500.0 * t;
+    target[t].r     = 301 + 3 * t;
+    target[t].k     = 12;
+    target[t].az    = 1 + t;
+    target[t].el    = t % 4;
+    target[t].amp   = 4000.0 + 500.0 * t;
+    target[t].phase = 2.0 * M_PI * eu_rng_uniform(&S.rng);
   }
-  eu_gen_window(S.init, d.win_base, dsize(&d), EU_WIN_HANN);
-  eu_gen_ang_cube(S.init, &S.rng, &d, &grid, l.lo, l.hi, target, ENGINE_TARGETS, 600.0);
+  ang_range_inputs(&d, &grid, target, ENGINE_TARGETS, 200.0);
   eu_job_res_t res = ang_dry(&d);
   W.records        = res.records;
   ang_require(W.records >= ENGINE_RECORD + 2 && W.records <= 24,
               "engine template needs 4 to 24 records");
-  printf("engine template: %u records\n", W.records);
+  printf("engine template: %u x 8 grid, E = %u, %u records\n", rows, 1u << e_log2, W.records);
+  return d;
+}
+
+/* A copy of the job on fresh pages at the same page offsets. Its inputs are
+ * copied too, so that every bus access names its own descriptor. */
+static eu_desc_t engine_copy(const eu_desc_t *t) {
+  eu_desc_t d  = *t;
+  unsigned  lo = t->range_start;
+  uint64_t  a;
+
+  a          = (t->dc_base + (uint64_t)t->dc_range_stride * lo) & EU_MEM_ADDR_MASK;
+  d.dc_base  = (move_area(a, (uint64_t)t->dc_chan_stride * t->chan, 1) -
+               (uint64_t)t->dc_range_stride * lo) & EU_MEM_ADDR_MASK;
+  a          = (t->pm_base + (4ull * lo & ~15ull)) & EU_MEM_ADDR_MASK;
+  d.pm_base  = (move_area(a, (uint64_t)t->pm_row_stride * dsize(t) + 32, 1) -
+               (4ull * lo & ~15ull)) & EU_MEM_ADDR_MASK;
+  d.tbl_base = move_area(t->tbl_base, (uint64_t)EU_TBL_ENTRY_BYTES * t->chan + 16, 1);
+  d.rec_base = move_area(t->rec_base, (uint64_t)rec_bytes(t) * (t->rec_limit + 1), 0);
   return d;
 }
 
@@ -67,24 +86,32 @@ static int post_engine(void) {
   return 0;
 }
 
-/* A reference pair, then every swept descriptor followed by a clean copy of
- * the job, which must match the model whatever the abort before it did */
+/* Sweeps of the engine run of record ENGINE_RECORD with the elevation FFT
+ * (E = 2) and without it (E = 1), each after a reference run of its job.
+ * Every swept descriptor is followed by a clean copy of the job, which must
+ * match the model whatever the abort before it did. */
+static void engine_sweep(unsigned rows, unsigned e_log2, unsigned steps, int first) {
+  eu_desc_t t = engine_template(rows, e_log2);
+  eu_desc_t d;
+  if (first) add_step(&t, SWEEP_CLEAN, 0);
+  d = engine_copy(&t);
+  add_step(&d, SWEEP_CLEAN, 1);
+  for (unsigned i = 0; i < steps; i++) {
+    d = engine_copy(&t);
+    add_step(&d, SWEEP_ENGINE, i);
+    d = engine_copy(&t);
+    add_step(&d, SWEEP_CLEAN, 0);
+  }
+}
+
 static void case_ang_abort_engine(void) {
   memset(&W, 0, sizeof(W));
   new_ring_sized(0, MAX_JOBS, EU_DESC_SIZE_LARGE);
-  eu_desc_t t = engine_template();
-  add_step(&t, SWEEP_CLEAN, 0);
-  eu_desc_t d = sweep_copy(&t);
-  add_step(&d, SWEEP_CLEAN, 1);
-  for (unsigned i = 0; i < ENGINE_STEPS; i++) {
-    d = sweep_copy(&t);
-    add_step(&d, SWEEP_ENGINE, i);
-    d = sweep_copy(&t);
-    add_step(&d, SWEEP_CLEAN, 0);
-  }
+  engine_sweep(1, 1, ENGINE_STEPS_EL, 1);
+  engine_sweep(1, 0, ENGINE_STEPS_ONE, 0);
   S.post = post_engine;
   sweep_knobs();
-  set_knob("engine_steps", ENGINE_STEPS);
+  set_knob("engine_steps", ENGINE_STEPS_EL + ENGINE_STEPS_ONE);
   set_knob("engine_record", ENGINE_RECORD);
-  set_knob("engine_gathers", (int64_t)t.chan * (ENGINE_RECORD + 1));
+  set_knob("engine_gathers", ENGINE_CHANNELS * (ENGINE_RECORD + 1));
 }
