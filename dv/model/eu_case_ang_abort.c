@@ -14,15 +14,15 @@
 #define ENGINE_STEPS_ONE 62
 
 /* A range-only job at D = 32 over 16 range bins of eight channels on a grid
- * of ROWS by 8. Five targets share Doppler row 12, three range bins apart,
+ * of one row by 8 columns. Five targets share Doppler row 12, three range bins apart,
  * so their records follow one another and each gather is done while the
  * engine still works on the record before. */
-static eu_desc_t engine_template(unsigned rows, unsigned e_log2) {
+static eu_desc_t engine_template(unsigned e_log2) {
   eu_grid_t       grid;
   eu_ang_target_t target[ENGINE_TARGETS];
   eu_desc_t       d = ang_range_job(5, ENGINE_CHANNELS, 300, 16);
   d.rec_limit       = 32;
-  ang_set(&d, 3, rows, e_log2, 0x7F, 0x1F);
+  ang_set(&d, 3, 1, e_log2, 0x7F, 0x1F);
   layout_t l = layout_for(&d);
   ang_place(&d, &l);
   eu_grid_init(&grid, &d, 2);
@@ -33,16 +33,18 @@ static eu_desc_t engine_template(unsigned rows, unsigned e_log2) {
     target[t].r     = 301 + 3 * t;
     target[t].k     = 12;
     target[t].az    = 1 + t;
-    target[t].el    = t % 4;
+    target[t].el    = 0;
     target[t].amp   = 4000.0 + 500.0 * t;
     target[t].phase = 2.0 * M_PI * eu_rng_uniform(&S.rng);
   }
   ang_range_inputs(&d, &grid, target, ENGINE_TARGETS, 200.0);
   eu_job_res_t res = ang_dry(&d);
-  W.records        = res.records;
-  ang_require(W.records >= ENGINE_RECORD + 2 && W.records <= 24,
+  ang_require(res.records >= ENGINE_RECORD + 2 && res.records <= 24,
               "engine template needs 4 to 24 records");
-  printf("engine template: %u x 8 grid, E = %u, %u records\n", rows, 1u << e_log2, W.records);
+  ang_require(W.records == 0 || res.records == W.records,
+              "engine templates differ in their record counts");
+  W.records = res.records;
+  printf("engine template: 1 x 8 grid, E = %u, %u records\n", 1u << e_log2, W.records);
   return d;
 }
 
@@ -90,8 +92,8 @@ static int post_engine(void) {
  * (E = 2) and without it (E = 1), each after a reference run of its job.
  * Every swept descriptor is followed by a clean copy of the job, which must
  * match the model whatever the abort before it did. */
-static void engine_sweep(unsigned rows, unsigned e_log2, unsigned steps, int first) {
-  eu_desc_t t = engine_template(rows, e_log2);
+static void engine_sweep(unsigned e_log2, unsigned steps, int first) {
+  eu_desc_t t = engine_template(e_log2);
   eu_desc_t d;
   if (first) add_step(&t, SWEEP_CLEAN, 0);
   d = engine_copy(&t);
@@ -107,8 +109,8 @@ static void engine_sweep(unsigned rows, unsigned e_log2, unsigned steps, int fir
 static void case_ang_abort_engine(void) {
   memset(&W, 0, sizeof(W));
   new_ring_sized(0, MAX_JOBS, EU_DESC_SIZE_LARGE);
-  engine_sweep(1, 1, ENGINE_STEPS_EL, 1);
-  engine_sweep(1, 0, ENGINE_STEPS_ONE, 0);
+  engine_sweep(1, ENGINE_STEPS_EL, 1);
+  engine_sweep(0, ENGINE_STEPS_ONE, 0);
   S.post = post_engine;
   sweep_knobs();
   set_knob("engine_steps", ENGINE_STEPS_EL + ENGINE_STEPS_ONE);
