@@ -1357,6 +1357,7 @@ static void case_abort_err(void) {
 #include "eu_case_sweep.c"
 #include "eu_case_ang.c"
 #include "eu_case_ang_abort.c"
+#include "eu_case_ring4k.c"
 
 typedef struct {
   const char *name;
@@ -1393,7 +1394,8 @@ static const case_entry_t cases[] = {
     {"ang_overflow", case_ang_overflow},   {"ang_reset", case_ang_reset},
     {"ang_abort_sweep", case_ang_abort_sweep}, {"ang_random", case_ang_random},
     {"ang_perf", case_ang_perf},           {"ang_perf_fixed", case_ang_perf_fixed},
-    {"ang_perf_wide", case_ang_perf_wide}, {"ang_abort_engine", case_ang_abort_engine}};
+    {"ang_perf_wide", case_ang_perf_wide}, {"ang_abort_engine", case_ang_abort_engine},
+    {"ang_ring_4k", case_ang_ring_4k}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

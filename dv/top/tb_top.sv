@@ -1223,6 +1223,7 @@ module tb_top
   `include "tb_random.svh"
   `include "tb_sweep.svh"
   `include "tb_ang_abort.svh"
+  `include "tb_ring4k.svh"
 
   // ===========================================================================
   // Register checks
@@ -1411,6 +1412,10 @@ module tb_top
       end
       if (eu_dpi_knob("random") != 0) begin
         run_random(phase);
+        continue;
+      end
+      if (eu_dpi_knob("ring4k") != 0) begin
+        run_ring4k(phase);
         continue;
       end
       start_ring(phase);

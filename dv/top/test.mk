@@ -12,7 +12,8 @@ MODEL_SRC    := dv/model/eu_mem.c dv/model/eu_model.c dv/model/eu_gen.c dv/model
                 dv/model/eu_case.c
 MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h dv/model/eu_case_corner.c \
                 dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c \
-                dv/model/eu_case_sweep.c dv/model/eu_case_ang.c
+                dv/model/eu_case_sweep.c dv/model/eu_case_ang.c \
+                dv/model/eu_case_ring4k.c
 MODEL_CFLAGS := -O2 -Wall -Wextra -Iinclude -Idv/model
 TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
 
@@ -25,7 +26,7 @@ TOP_OPT          ?= -O2
 TOP_BUILD_FLAGS  ?= -j 3 -MAKEFLAGS OPT_FAST=$(TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(TOP_OPT) \
                     -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW)
 
-TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh dv/top/tb_sweep.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
+TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh dv/top/tb_sweep.svh dv/top/tb_ring4k.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
                 $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null) \
                 $(VERIF_RTL_F)
 
@@ -110,7 +111,8 @@ $(RANDOM_TESTS): top_random_%: $(VERIF_OBJ)/Vtb_top
 # Rings of 256-byte descriptors with ANG_EN, 32-byte records and channel
 # tables, each job compared with the model. make list-ang-tests names them.
 TOP_ANG_TESTS := ang_formats ang_grids ang_modes ang_table ang_latency ang_errors \
-                 ang_overflow ang_reset ang_abort_sweep ang_perf ang_abort_engine
+                 ang_overflow ang_reset ang_abort_sweep ang_perf ang_abort_engine \
+                 ang_ring_4k
 ANG_RANDOM_SEEDS := 1 2 3 4
 ANG_TESTS := $(addprefix top_,$(TOP_ANG_TESTS)) $(addprefix top_ang_random_,$(ANG_RANDOM_SEEDS))
 
