@@ -47,8 +47,8 @@ static void ring4k_splits(unsigned phase) {
  * Jobs
  * =========================================================================== */
 
-/* Both passes with snapshots and no angle estimation. In a 256-byte ring its
- * angle words hold values that would fail rules 16 and 17 with ANG_EN. */
+/* A release 1.0 job with snapshots. In a 256-byte ring its angle words hold
+ * values that would fail rules 16 and 17 with ANG_EN. */
 static eu_desc_t ring4k_plain(unsigned rs, unsigned pass) {
   eu_scene_t s;
   eu_desc_t  d = job_default(5, 4, rs, 32);
@@ -98,13 +98,11 @@ static unsigned ring4k_add_filler(unsigned phase, const eu_desc_t *t, unsigned k
  * Case
  * =========================================================================== */
 
-/* A ring of 65 256-byte descriptors whose base is 128 bytes off a 256-byte
- * multiple, placed so that slots 0, 16, 32, 48 and 64 start 128 bytes below
- * a 4-KB boundary and slot 64 below a 4-GB one. Their nine-beat fetch must
- * split after eight beats, and the ninth beat holds the angle words. The ring
- * runs 67 descriptors, so it wraps to slot 0 and slot 1. A ring of 128-byte
- * descriptors with the same page offset follows, whose six-beat fetch ends
- * exactly at the boundary. */
+/* Slots 0, 16, 32, 48 and 64 of a 256-byte ring start 128 bytes below a 4-KB
+ * boundary, slot 64 below a 4-GB one. Their fetch splits after eight beats,
+ * and the ninth holds the angle words. RING_BASE is 128-byte aligned, so no
+ * other split is possible. The ring runs 67 descriptors and wraps. A 128-byte
+ * ring at the same page offset follows, whose fetch ends at the boundary. */
 static void case_ang_ring_4k(void) {
   eu_grid_t grid;
   uint64_t  high = S.next >> 32;
@@ -140,8 +138,8 @@ static void case_ang_ring_4k(void) {
       case 63: ang_add(0, &below); break;
       case 64: ang_add(0, &top); break;
       default:
-        if (n < RING4K_SLOTS) ring4k_add_filler(0, &near, filler++);
-        else ring4k_add_filler(0, &near, (n % RING4K_SLOTS) - 1);
+        /* slot 1 again after the wrap, with its first filler */
+        ring4k_add_filler(0, &near, n < RING4K_SLOTS ? filler++ : 0);
         break;
     }
   }
@@ -153,10 +151,6 @@ static void case_ang_ring_4k(void) {
   /* 128-byte descriptors: a 1.0 job, ANG_EN failing rule 14, the 1.0 job again */
   ring4k_at(1, round_up(S.next, 4096) + 4096 - 128, 2, EU_DESC_SIZE_SMALL);
   eu_desc_t small = ring4k_plain(200, EU_PASS_RANGE);
-  small.a_log2    = 0;
-  small.rows      = 0;
-  small.e_log2    = 0;
-  small.tbl_base  = 0;
   add_job(1, &small);
   eu_desc_t bad = near;
   bad.desc_size = EU_DESC_SIZE_SMALL;

@@ -65,11 +65,13 @@
   int unsigned     ring4k_runs;
   int unsigned     ring4k_issued;
   int unsigned     ring4k_splits;
+  int unsigned     ring4k_faults;
 
   initial ring4k_on = 1'b0;
 
-  // Every burst is checked against 4 KB, and every read of the ring against
-  // the fetch rule for the next slot in ring order
+  // Every burst is checked against 4 KB. Every read of the ring, and the read
+  // that follows the first burst of a split run wherever it goes, is checked
+  // against the fetch rule for the next slot in ring order.
   always @(posedge clk) begin
     if (rst_n && ring4k_on) begin
       if (arvalid && arready) begin
@@ -80,17 +82,25 @@
         automatic int unsigned run = (ring4k_desc == 256) ? 144 : 96;
         if (crosses_4k(addr, beats))
           fail($sformatf("read burst at %010h of %0d beats crosses 4 KB", addr, beats));
-        if (addr >= ring4k_base &&
-            addr < ring4k_base + longint'(ring4k_desc) * longint'(ring4k_slots)) begin
+        if (ring4k_issued != 0 ||
+            (addr >= ring4k_base &&
+             addr < ring4k_base + longint'(ring4k_desc) * longint'(ring4k_slots))) begin
           automatic string fault = fetch_fault(slot, run, ring4k_issued, addr, beats);
-          if (fault != "")
-            fail($sformatf("fetch %0d of slot %0d at %010h: burst at %010h %s", ring4k_runs,
-                           index, slot, addr, fault));
-          if (ring4k_issued != 0) ring4k_splits++;
-          ring4k_issued += 16 * beats;
-          if (ring4k_issued >= run || fault != "") begin
-            ring4k_issued = 0;
-            ring4k_runs++;
+          if (fault != "") begin
+            ring4k_faults++;
+            if (ring4k_faults <= 4)
+              fail($sformatf("fetch %0d of slot %0d at %010h: burst at %010h %s", ring4k_runs,
+                             index, slot, addr, fault));
+          end
+
+          // A stray read of the ring leaves the next run to come
+          if (fault == "" || ring4k_issued != 0 || addr == slot) begin
+            if (ring4k_issued != 0) ring4k_splits++;
+            ring4k_issued += 16 * beats;
+            if (ring4k_issued >= run || fault != "") begin
+              ring4k_issued = 0;
+              ring4k_runs++;
+            end
           end
         end
       end
@@ -104,10 +114,10 @@
   // ===========================================================================
 
   // The ring is filled as slots free up, so it can run more descriptors than
-  // it holds and wrap. Bits 6:4 of RING_BASE_LO are written set and must be
-  // ignored. A block that used them would fetch a 256-byte slot from page
-  // offset 0xFF0, split after one beat, or a 128-byte slot from 0xFC0, split
-  // after four.
+  // it holds and wrap. RING_BASE_LO is written with 0x70 (0x40 for 128-byte
+  // slots) in bits 6:0, which must be ignored. A block that used them would
+  // fetch a 256-byte slot from page offset 0xFF0, split after one beat, or a
+  // 128-byte slot from 0xFC0, split after four.
   task automatic run_ring4k(input int phase);
     longint unsigned        base = longint'(eu_dpi_ring_base(phase));
     int                     size = eu_dpi_ring_size(phase);
@@ -136,7 +146,7 @@
     apb_write(RegRingSize, 32'(size));
     apb_write(RegRingBaseLo, base[31:0] | {25'd0, stray});
     apb_write(RegRingBaseHi, {24'd0, base[39:32]});
-    apb_expect(RegRingBaseLo, {base[31:7], 7'd0}, "RING_BASE_LO written with bits 6:4 set");
+    apb_expect(RegRingBaseLo, {base[31:7], 7'd0}, "RING_BASE_LO written with bits 6:0 set");
     apb_expect(RegRingBaseHi, {24'd0, base[39:32]}, "RING_BASE_HI");
     apb_expect(RegConsIdx, 32'd0, "CONS_IDX after RING_SIZE");
     apb_write(RegIrqEnable, IrqAll);
@@ -146,6 +156,7 @@
     ring4k_runs   = 0;
     ring4k_issued = 0;
     ring4k_splits = 0;
+    ring4k_faults = 0;
     ring4k_on     = 1'b1;
     apb_write(RegCtrl, CtrlEnable);
     $display("phase %0d: ring of %0d %0d-byte slots at %010h, %0d descriptors", phase, size,
@@ -175,6 +186,7 @@
     apb_expect(RegConsIdx, 32'(count % size), "CONS_IDX after the ring");
     apb_expect(RegProdIdx, 32'(count % size), "PROD_IDX after the ring");
     if (done != count) fail($sformatf("%0d descriptors completed, expected %0d", done, count));
+    if (ring4k_faults > 4) fail($sformatf("%0d further fetch faults", ring4k_faults - 4));
     if (ring4k_runs != count || ring4k_issued != 0)
       fail($sformatf("%0d descriptor fetches and %0d bytes of an open one, expected %0d fetches",
                      ring4k_runs, ring4k_issued, count));
