@@ -13,7 +13,7 @@ MODEL_SRC    := dv/model/eu_mem.c dv/model/eu_model.c dv/model/eu_gen.c dv/model
 MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h dv/model/eu_case_corner.c \
                 dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c \
                 dv/model/eu_case_sweep.c dv/model/eu_case_ang.c \
-                dv/model/eu_case_ring4k.c
+                dv/model/eu_case_ring4k.c dv/model/eu_case_ang_abort.c
 MODEL_CFLAGS := -O2 -Wall -Wextra -Iinclude -Idv/model
 TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
 
@@ -26,7 +26,8 @@ TOP_OPT          ?= -O2
 TOP_BUILD_FLAGS  ?= -j 3 -MAKEFLAGS OPT_FAST=$(TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(TOP_OPT) \
                     -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW)
 
-TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh dv/top/tb_sweep.svh dv/top/tb_ring4k.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
+TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh dv/top/tb_sweep.svh dv/top/tb_ring4k.svh \
+                    dv/top/tb_ang_abort.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
                 $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null) \
                 $(VERIF_RTL_F)
 
@@ -130,10 +131,6 @@ $(addprefix top_ang_random_,$(ANG_RANDOM_SEEDS)): top_ang_random_%: $(VERIF_OBJ)
 
 list-ang-tests:
 	@echo $(ANG_TESTS)
-
-# Aborts in every cycle of one engine run
-$(VERIF_LIB): dv/model/eu_case_ang_abort.c
-$(VERIF_OBJ)/Vtb_top: dv/top/tb_ang_abort.svh
 
 # Cycles per detection of the range pass with ANG_EN and SNAP_EN against
 # SNAP_EN alone at C = 192: the requirements' memory model with a 4 x 64 grid
