@@ -323,5 +323,4 @@ that a user should know of.
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. At the top level, top_ang_abort_sweep places 84 aborts over an angle job, and top_ang_abort_engine places one in each of the last 62 cycles of an engine run, with E = 2 and with E = 1, and so lands in all nine engine states. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
 | Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
-| 256-byte rings across 4 KB | RING_BASE is 128-byte aligned, so with DESC_SIZE = 256 and a base that is not a multiple of 256 a descriptor fetch crosses a 4-KB boundary and is split into two bursts, as the specification allows. tb_job draws such bases, but no top-level test places a ring that way, so the split fetch through eu_rd is not run. |
 | Mutant runs | A mutant's test stops at its first failed check, so a test that fails and would then hang counts as a kill. No mutant of the table does this. |
