@@ -41,26 +41,22 @@ pnr_params = $(strip $(if $(filter eu_fft_stage%,$1),Stage $(1:eu_fft_stage%=%),
 # Floorplan settings that differ from config.mk, each with its reason
 #   PNR_UTILIZATION_<part>  core utilization in percent
 #   PNR_DENSITY_<part>      placement density
-#   PNR_HALO_<part>         macro spacing halo, x and y in um
-#   PNR_BLOCKAGE_<part>     part of that halo blocked for standard cells, in um
+#   PNR_HALO_<part>         macro halo, x and y in um
 pnr_floorplan = $(if $(PNR_UTILIZATION_$1),CORE_UTILIZATION=$(PNR_UTILIZATION_$1)) \
                 $(if $(PNR_DENSITY_$1),PLACE_DENSITY=$(PNR_DENSITY_$1)) \
-                $(if $(PNR_HALO_$1),MACRO_PLACE_HALO="$(PNR_HALO_$1)") \
-                $(if $(PNR_BLOCKAGE_$1),MACRO_BLOCKAGE_HALO=$(PNR_BLOCKAGE_$1))
+                $(if $(PNR_HALO_$1),MACRO_PLACE_HALO="$(PNR_HALO_$1)")
 
 # One register-file macro (28 and 33.6 um tall) is nearly all of these parts,
 # so the square core that 40 percent gives is shorter than the macro.
 PNR_UTILIZATION_eu_fft_delay64  := 15
 PNR_UTILIZATION_eu_fft_delay128 := 15
 
-# The macro placer packs eu_nci's 32 banks into columns whose 4-um gaps are
-# all blockage, so a clock buffer or hold buffer that lands among them finds
-# no legal site. Wider gaps that are mostly open leave room for them, and the
-# lower utilization makes room for the hold padding of the loan port's inputs
-# (about 14,000 buffers).
-PNR_UTILIZATION_eu_nci := 36
-PNR_HALO_eu_nci        := 5 5
-PNR_BLOCKAGE_eu_nci    := 1
+# The macro halo is also a placement blockage. With the 2-um halo of
+# config.mk the placer set a row of eu_nci's banks with their halos meeting
+# across the core, and a clock-tree buffer among them found no legal site
+# within reach of the legalizer. The 3-um halo gives a floorplan in which
+# every buffer is placed.
+PNR_HALO_eu_nci := 3 3
 
 # =============================================================================
 # Flow
