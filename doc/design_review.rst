@@ -299,7 +299,7 @@ budgets. The findings are listed below.
      - The ring keeps 128-byte descriptors by default. DESC_SIZE selects 256
        bytes and is written only while the ring is disabled. ANG_EN in a
        128-byte ring fails validation (rule 14).
-     - top_ang_formats, tb_job
+     - top_ang_formats, top_ang_ring_4k, tb_job
    * - 27
      - Lesser points. Two table entries per 128-bit beat went to one
        single-port bank, which takes two cycles per beat. Steps 2 and 4 read

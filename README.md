@@ -118,23 +118,23 @@ fixed seeds.
 | Same at a fixed read latency of 120, no stalls | reported | +34.2% (1,096 against 817 cycles) | `make top_ang_perf_fixed` |
 | Same with a 4 x 128 grid, read latency 120 to 200 | reported | +85.1% (2,271 against 1,227 cycles) | `make top_ang_perf_wide` |
 | Angle FFT error power below a full-scale tone's bin, A = 128, against NumPy | at least 80 dB, as for the Doppler FFT | 90.9 dB | `make stats_ang` |
-| eu_ang standard-cell area | at most 3,000 µm² | 2,833.6 µm² | `make synth` |
+| eu_ang standard-cell area | at most 3,000 µm² | 2,813.9 µm² | `make synth` |
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 35,811.0 µm² | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +360.4 ps | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 35,687.3 µm² | `make synth` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +314.8 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
-| top_ca_small on the make synth netlist (290,781 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
-| Line and branch coverage of rtl/ | at least 90% each | 3,403 of 3,415 lines, 98.6% of branches | `make coverage` |
+| top_ca_small on the make synth netlist (289,498 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
+| Line and branch coverage of rtl/ | at least 90% each | 3,410 of 3,422 lines, 98.6% of branches | `make coverage` |
 | Test-plan cover points | every point hit | 266 of 266 | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11; best detector per CFAR order at 15 dB as in the paper | `make model_report` |
-| `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min | 44 min 8 s | `.ci/run` |
+| `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min (CI limit) | 30 min 59 s | `.ci/run` |
 
 Coverage by unit, from the whole test suite (`make coverage`), is listed below. Four
 exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| eu_job | 100.0% | 99.6% |
+| eu_job | 100.0% | 99.7% |
 | eu_rd | 100.0% | 91.0% |
 | eu_wr | 100.0% | 100.0% |
 | eu_ct | 99.7% | 99.4% |
@@ -143,15 +143,14 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | eu_cfe | 100.0% | 100.0% |
 | eu_thr | 100.0% | 100.0% |
 | eu_pk | 100.0% | 100.0% |
-| eu_det | 100.0% | 99.2% |
-| eu_ang | 98.3% | 97.6% |
+| eu_det | 100.0% | 99.3% |
+| eu_ang | 98.3% | 97.7% |
 | common | 100.0% | 98.9% |
 
-The frame row was measured on the release 1.0 RTL at commit 263e95a and has
-not been run on the RTL with angle estimation. Every other row comes from
-the current RTL. Angle estimation
-leaves the cycles of a job without ANG_EN unchanged, which top_snapshots and
-the other performance tests show. The CI time was taken with up to three layouts
+Every row comes from the current RTL. A job without ANG_EN takes nearly the
+same cycles as before angle estimation. top_snapshots gave 1,169 cycles per
+detection at commit 5798571 and gives 1,167 now, and top_frame gave the same
+6,379,500 cycles at commit 263e95a. The CI time was taken with up to three layouts
 running on the same machine and not kept off the two cores, at commit 3dd1563.
 An earlier run with the layouts kept on the other six cores took 26 min 27 s. `.ci/run` was not timed on eight cores at the
 current commit.
@@ -170,28 +169,28 @@ and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area or SRAM is above its limit or any path has less than
 235 ps of setup slack. Hold is not checked before the clock tree is built.
-It took 14 minutes on the loaded 8-core machine for 290,781 cells. The
+It took 13 minutes on the loaded 8-core machine for 289,498 cells. The
 units are listed below (eu_top's glue adds 40.7 µm²).
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
 |---|---|---|---|
-| eu_cfe | 10,267.2 | 8,667 | 360.4 |
-| eu_fft | 8,863.1 | 4,758 | 982.2 |
-| eu_ang | 2,833.6 | 1,579 | 971.9 |
-| eu_nci | 2,791.3 | 1,344 | 821.0 |
-| eu_ct | 2,373.8 | 2,341 | 725.9 |
+| eu_cfe | 10,207.2 | 8,667 | 314.8 |
+| eu_fft | 8,816.0 | 4,758 | 945.2 |
+| eu_ang | 2,813.9 | 1,579 | 937.3 |
+| eu_nci | 2,790.8 | 1,353 | 853.5 |
+| eu_ct | 2,378.1 | 2,341 | 711.1 |
 | eu_rd | 2,028.7 | 2,757 | 969.5 |
 | eu_det | 1,598.9 | 2,244 | 769.9 |
-| eu_wr | 1,509.7 | 2,129 | 914.3 |
-| eu_pk | 1,369.1 | 1,207 | 1,357.2 |
+| eu_wr | 1,509.7 | 2,129 | 965.4 |
+| eu_pk | 1,369.1 | 1,207 | 1,356.0 |
 | eu_thr | 1,303.0 | 1,244 | 1,175.5 |
-| eu_job | 832.0 | 1,170 | 703.5 |
-| Total | 35,811.0 | 29,440 | 360.4 |
+| eu_job | 831.3 | 1,170 | 678.9 |
+| Total | 35,687.3 | 29,449 | 314.8 |
 
 `make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7,
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
 and maximum delays on every port, no exceptions), at the WC and BC corners.
-eu_top as a whole is not laid out, because its 290,781 cells are more than
+eu_top as a whole is not laid out, because its 289,498 cells are more than
 eight times the 33,910 of eu_nci, whose layout peaked at 16.2 GB of the
 machine's 23 GB. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
 eu_nci, eu_rd, eu_wr and eu_ang are laid out at full size, and eu_cfe in the
@@ -297,9 +296,10 @@ pready, pslverr and irq are known through reset and for 64 cycles after it.
 with two-state flop models (syn/gate/asap7_flops.v), the platform's
 combinational cell models and the flops started from random state.
 syn/gate/flop_check.py first checks that every flop type of the netlist has
-a model. The build took 50 minutes on the loaded machine, with a peak of 5.9 GB.
+a model. The build took 27 minutes on the loaded machine, with a peak of 5.9 GB.
 make gate_x and make gate_sim passed on the make synth netlist of the
-current RTL, and before it on that of the release 1.0 RTL (commit 263e95a). Only top_ca_small at seed 1 has run on the netlist, without the
+current RTL, and before it on those of the RTL at commits 27af0d9 and
+263e95a. Only top_ca_small at seed 1 has run on the netlist, without the
 bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
