@@ -55,9 +55,9 @@ clock on ASAP7.
 
 The specification is doc/interface.rst, the microarchitecture
 doc/architecture.rst and the review of the plan doc/design_review.rst.
-Software sees the block through include/eu_regs.h. VERSION reads 1.1, and
-neither release 1.0 nor 1.1 is declared: the open items are in the known
-issues below.
+Software sees the block through include/eu_regs.h. VERSION reads 1.1.
+Neither release 1.0 nor release 1.1 is declared, because eu_nci misses setup
+at the WC corner in layout (see the known issues).
 
 ## Layout
 
@@ -126,7 +126,7 @@ fixed seeds.
 | top_ca_small on the make synth netlist (289,498 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 3,410 of 3,422 lines, 98.6% of branches | `make coverage` |
 | Test-plan cover points | every point hit | 266 of 266 | `make coverage` |
-| Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11; best detector per CFAR order at 15 dB as in the paper | `make model_report` |
+| Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min (CI limit) | 30 min 59 s | `.ci/run` |
 
 Coverage by unit, from the whole test suite (`make coverage`), is listed below. Four
@@ -190,8 +190,8 @@ units are listed below (eu_top's glue adds 40.7 µm²).
 `make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7,
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
 and maximum delays on every port, no exceptions), at the WC and BC corners.
-eu_top as a whole is not laid out, because its 289,498 cells are more than
-eight times the 33,910 of eu_nci, whose layout peaked at 16.2 GB of the
+eu_top as a whole is not laid out, because its 289,498 cells are nearly
+five times the 59,378 of eu_nci, whose layout peaked at 16.9 GB of the
 machine's 23 GB. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
 eu_nci, eu_rd, eu_wr and eu_ang are laid out at full size, and eu_cfe in the
 EU_REDUCED build (RefMax 8). eu_fft is laid out at full size (512 points) by
@@ -211,12 +211,10 @@ padding. syn/pnr/hold_budget.tcl raises the resizer's buffer budget for hold
 repair from 20 to 60 percent, without changing a constraint. eu_ct needed
 6,777 hold buffers, and the cell counts below include such buffers.
 
-The layout runs are listed below. Run times were taken
-with up to eight layouts and the test suite sharing one 8-core machine.
-Units not listed have not finished a run on the current RTL. The eu_pk,
-eu_ct and eu_nci runs in the table were each stopped at least once by the
-memory limit and continued from a saved step, and their run times are the
-sums of the pieces.
+The layout runs are listed below. Run times were taken with up to eight
+layouts and the test suite sharing one 8-core machine. Runs that were
+stopped and continued from a saved step are named below the table, and
+their run times are the sums of the pieces.
 
 | Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -224,7 +222,7 @@ sums of the pieces.
 | eu_rd | full | 20,241 | 2,389.2 | +405.9 / +47.2 | +764.0 / +20.0 | 193 min | bbac941 | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
-| eu_nci | full | 33,633 | 3,397.8 | -5.8 / +67.3 | +584.4 / +18.2 | 279 min | 51edbfe | fail: WC setup |
+| eu_nci | full | 59,378 | 4,824.4 | -41.7 / +70.0 | +578.1 / +19.2 | 73 min | de9deec | fail: WC setup |
 | eu_cfe | RefMax 8 | 33,989 | 4,269.6 | +298.7 / +64.4 | +823.3 / +17.3 | 84 min | a3fb3f6 | pass |
 | eu_thr | full | 11,517 | 1,385.0 | +631.2 / +37.1 | +848.4 / +16.1 | 154 min | bbac941 | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
@@ -250,43 +248,50 @@ sums of the pieces.
 | eu_fft_delay128 | 512 points | 805 | 45.0 | +524.7 / +35.1 | +738.4 / +18.3 | 6 min | a3fb3f6 | pass |
 | eu_fft_dcw | 512 points | 7,561 | 830.3 | +455.6 / +34.5 | +712.0 / +17.2 | 28 min | 82adbdc | pass |
 
-The runs at commit a3fb3f6 and the eu_ct run used hold_budget.tcl. The
-others ran before it existed, and none of them reached the default buffer
-budget, so the setting does not change them. eu_ct ran in three pieces: its
-clock-tree step first stopped at the default budget and was continued from
-placement with hold_budget.tcl, and its detailed routing was ended once by the
-machine running out of memory and run again from global routing. eu_nci's
-detailed routing was stopped twice to free memory and run again from global
-routing. The run time of each is the sum of its pieces. The eu_cfe run was
-paused for global routing and continued from the clock tree, so its run time
-is the sum of its steps' own times.
+The runs at commits 82adbdc, a3fb3f6, 27af0d9 and de9deec and the eu_ct run
+used hold_budget.tcl. The runs at 51edbfe and bbac941 came before it, and
+none of them reached the default buffer budget, so the setting does not
+change them. eu_ct's clock-tree step first stopped at the default budget and
+was continued from placement with hold_budget.tcl, and its detailed routing
+was run again from global routing after the machine ran out of memory. The
+eu_pk run was stopped by the memory limit and continued from a saved step.
+The eu_cfe run was paused for global routing and continued from the clock
+tree. The eu_nci run was started on 2 cores and continued from global
+routing on 6.
 
-eu_nci misses setup at the WC corner by 5.8 ps on one path, the recovery check
-of the asynchronous reset at u_wout.bin_addr_q[20]. rst_ni reaches it through
-15 hold buffers, which the removal check at the unit input asks for (see the
-hold padding above), and a reset tree of slow buffers with a slew of 175 ps.
-The setup TNS at WC is -18.0 ps. Its final report also lists max-slew
-violators (up to 387 ps against 320 ps, on a clock leaf buffer), which the
-pass criteria do not cover.
+eu_nci misses setup at the WC corner by 41.7 ps (TNS -83.5 ps) on six paths
+into the address pins of banks 9 and 10, two of the banks that eu_nci lends
+to eu_ang. The worst runs from u_acc.sum_tag_q through about 30 levels of
+bank selection, about 1,900 ps, and then through six hold buffers (about
+210 ps) that hold repair put on the pin's net for the loan port's input
+path. The loan port adds 756 request input bits, each padded as described
+above, and the run has 16,574 hold buffers among its 59,378 cells, where the
+release 1.0 run at 263e95a had 33,910 cells in all. Its peak memory was
+16.9 GB.
 
-A second run of eu_nci, at commit 263e95a with the same RTL, kept 40 ps of
-setup slack in the resizer's timing repair (SETUP_SLACK_MARGIN) so that hold
-repair would leave more room on the padded paths. It took 88.5 min alone on
-6 cores and peaked at 15.5 GB. The recovery path passed (+1,212 ps), but WC
-setup missed by 10.4 ps (TNS -10.4 ps) on another input path, from
-cfg_i[630] through 10 hold buffers and the 40-bit add of pm_base and the
-range start into sweep_addr_q[39], where hold repair had also put buffers
-between the cells of the carry chain. Its other figures were 33,910 cells,
-3,418.9 µm², WC hold +66.8 ps, BC setup +581.8 ps and BC hold +18.3 ps, with
-no router DRC violation and no unrouted net. The setting was dropped again,
-and the table keeps the better first run. Inside eu_top cfg_i comes straight
-from eu_job's shadow registers, so this path has the whole period there.
+Five earlier runs led to this one. The release 1.0 RTL missed WC setup by
+5.8 ps at commit 51edbfe, on the recovery check of the reset input, and by
+10.4 ps at commit 263e95a, with 40 ps of setup margin kept in timing repair,
+on the path from cfg_i through the 40-bit add of pm_base and the range start
+into sweep_addr_q. Both paths started at a unit input that the unit SDC
+delays by 30% of the period and hold repair pads with 10 to 15 buffers.
+eu_nci now loads pm_base alone at job start and adds the range start in the
+next cycle from a register (commit dd8d259), so no configuration input feeds
+an adder, and that path is gone. Two runs of the new RTL then stopped in the
+clock-tree step, where one buffer among the SRAM macros found no legal site,
+a hold buffer at the default utilization of 40% and a clock buffer at 32%.
+The macro halo is also the placement blockage, and the placer had set a row
+of banks across the whole core with their halos meeting. A run at 36% with
+MACRO_BLOCKAGE_HALO = 0.5 stopped the same way, because the flow does not
+use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
+the run in the table.
 
-Angle estimation changed eu_nci after its runs (the loan multiplexer in front
-of banks 0 to 17), so eu_nci has no layout of its current RTL. For every
-other unit the RTL that its run laid out is the current RTL. The eu_ang,
-eu_det and eu_job runs at commit 27af0d9 ran side by side with 4, 2 and 2
-cores, peaking at 8.2, 4.8 and 2.9 GB.
+The RTL that each run laid out is the current RTL of the unit's folder.
+rtl/eu_pkg.sv gained the angle fields of cfg_t after the runs at 51edbfe,
+bbac941, a3fb3f6 and 82adbdc. The units laid out there have the same flop
+counts in make synth as before that change, and they were not laid out
+again. The eu_ang, eu_det and eu_job runs at commit 27af0d9 ran side by side
+with 4, 2 and 2 cores, peaking at 8.2, 4.8 and 2.9 GB.
 
 Two checks of the synthesized netlist run outside the test command.
 `make gate_x` starts the make synth netlist from X in Icarus with the ASAP7
@@ -309,17 +314,16 @@ that a user should know of.
 
 | Item | Reason |
 |---|---|
-| eu_nci misses WC setup | After two runs eu_nci still misses setup at the WC corner. The best, at commit 51edbfe, misses by 5.8 ps (TNS -18.0 ps) on the recovery check of its asynchronous reset. The second, at 263e95a, misses by 10.4 ps on an input path through hold buffers and a 40-bit add. Both are described under the layout table. Both failing paths start at a unit input that the unit SDC delays by 30% of the period and that hold repair pads, so the fix is expected in the RTL (a registered copy of the start address, or a shorter path from the reset input) or in how the unit SDC models inputs that come from registers. Release 1.0 is not declared while this stands. |
+| eu_nci misses WC setup | eu_nci misses setup at the WC corner by 41.7 ps on its current RTL (commit de9deec), on paths from its bank selection into the address pins of lent banks that end in hold buffers for the loan port's inputs. The best figure of any eu_nci run is -5.8 ps, on the release 1.0 RTL at commit 51edbfe. Six runs are described under the layout table. The fix is expected in the RTL, by registering the loan requests inside eu_nci (one more cycle of read latency for eu_ang) or by a shorter bank selection, or in how the unit SDC models inputs that come from registers. Releases 1.0 and 1.1 are not declared while this stands. |
 | eu_fft control logic not laid out | The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. `make pnr-eu_fft` runs the 19 parts one after another. |
-| eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run past the flow's synthesis. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 15.5 GB for eu_nci's 33,633, so eu_cfe_list is expected to need more than the machine's 23 GB. |
-| Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason, and the 15 hold buffers on eu_nci's reset input make its failing recovery path. |
+| eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run past the flow's synthesis. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 16.9 GB for eu_nci's 59,378, so eu_cfe_list is expected to need more than the machine's 23 GB. |
+| Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason, and such buffers end eu_nci's failing paths. |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
-| Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2); deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
+| Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
 | Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. tb_rd sends only single-run window commands, as eu_fft does. |
-| False-alarm count | top_false_alarm gives 116 on seed 1; seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4 (`make stats_scale`). Every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
+| False-alarm count | top_false_alarm gives 116 on seed 1, and seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4 (`make stats_scale`). Every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
-| Frame figure | `make top_frame` takes about 10 minutes of CPU time (19 min of wall time on the loaded machine), so it is not in the test command. |
-| Angle estimation not yet closed | eu_nci has no layout of its current RTL (see its miss above), and `.ci/run` has not been timed on two cores with the angle tests. Release 1.1 is not declared until these are done. |
+| Frame figure | `make top_frame` takes about 8 minutes (490 s in its last run), so it is not in the test command. |
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. At the top level, top_ang_abort_sweep places 84 aborts over an angle job, and top_ang_abort_engine places one in each of the last 62 cycles of an engine run, with E = 2 and with E = 1, and so lands in all nine engine states. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
 | Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
