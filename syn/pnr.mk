@@ -3,11 +3,11 @@
 # =============================================================================
 
 # The whole design is too large to route here, so each unit is laid out alone.
-# eu_cfe is laid out with the reduced window of EU_REDUCED, and eu_fft at full
-# size by its parts.
+# eu_cfe and eu_fft are laid out whole in the reduced build of EU_REDUCED
+# (RefMax 8, 64 points), and eu_fft's parts again at full size.
 PNR_ALL     := eu_thr eu_job eu_pk eu_det eu_ct eu_nci eu_rd eu_wr eu_cfe eu_fft eu_ang
 PNR_UNITS   ?= $(PNR_ALL)
-PNR_REDUCED ?= eu_cfe
+PNR_REDUCED ?= eu_cfe eu_fft
 PNR_CORES   ?= 4
 PNR_DIR     ?= $(abspath $(BUILD))/pnr
 
@@ -16,21 +16,19 @@ PNR_DIR     ?= $(abspath $(BUILD))/pnr
 # =============================================================================
 
 # eu_fft at 512 points is several times what routes here, so each instance
-# below eu_fft is laid out alone with the parameters it has in eu_fft. The
-# glue left in eu_fft itself (advance counters, saturation count, output skid
-# and tag FIFO) is not laid out.
+# below eu_fft is also laid out alone with the parameters it has in eu_fft at
+# full size (make pnr-eu_fft_parts).
 FFT_STAGES := 0 1 2 3 4 5 6 7 8
 FFT_DELAYS := 1 2 4 8 16 32 64 128
 
-PNR_PARTS_eu_fft := eu_fft_window $(addprefix eu_fft_stage,$(FFT_STAGES)) \
-                    $(addprefix eu_fft_delay,$(FFT_DELAYS)) eu_fft_dcw
+PNR_PARTS_eu_fft_parts := eu_fft_window $(addprefix eu_fft_stage,$(FFT_STAGES)) \
+                          $(addprefix eu_fft_delay,$(FFT_DELAYS)) eu_fft_dcw
 
 # eu_cfe_list at full size holds the worst path of make synth
 PNR_EXTRA := eu_cfe_list
 
-PNR_SPLIT  := $(foreach unit,$(PNR_ALL),$(if $(PNR_PARTS_$(unit)),$(unit)))
-PNR_LEAVES := $(filter-out $(PNR_SPLIT),$(PNR_ALL)) $(PNR_EXTRA) \
-              $(foreach unit,$(PNR_SPLIT),$(PNR_PARTS_$(unit)))
+PNR_SPLIT  := eu_fft_parts
+PNR_LEAVES := $(PNR_ALL) $(PNR_EXTRA) $(PNR_PARTS_eu_fft_parts)
 
 # module laid out for a part, and its parameters
 pnr_top    = $(strip $(if $(filter eu_fft_stage%,$1),eu_fft_bfly, \
@@ -79,7 +77,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 pnr_args = PNR_UNIT=$1 PNR_TOP=$(call pnr_top,$1) PNR_PARAMS="$(call pnr_params,$1)" \
   PNR_DEFINES="$(if $(filter $1,$(PNR_REDUCED)),-D EU_REDUCED)" $(call pnr_floorplan,$1)
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_ALL) $(PNR_LEAVES))
+.PHONY: pnr $(addprefix pnr-,$(PNR_SPLIT) $(PNR_LEAVES))
 
 # Every unit runs, and the target fails at the end if any unit failed
 pnr:
