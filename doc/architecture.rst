@@ -425,7 +425,100 @@ taken with the record's second beat. The gather waits only when no hold is
 free or eu_ang cannot take an element. Without SNAP_EN the elements go to
 eu_ang alone.
 
-8. Reference model statistics
+8. Clutter-map CFAR
+===================
+
+With CM_EN the range pass runs section 15 of the specification. A new unit,
+eu_cm (rtl/cm), sits on the cell stream between eu_cfe and eu_thr. It
+prefetches the in map into lent accumulator banks, computes the update and
+the decision of every cell, passes the decision to eu_thr with the cell and
+writes the updated words through eu_wr. No SRAM is added.
+
+8.1 Cell stream
+---------------
+
+eu_cm takes cfe_out_t cells from eu_cfe and hands thr_in_t to eu_thr, which
+adds the clutter-map flag (cmflag) to the cell. Doppler-pass cells, and
+every cell of a job without CM_EN, pass through with cmflag low and take no
+map word. With CM_INIT the cells take no map word but still produce map
+writes. eu_pk does not stream its neighbour-only loads of rows D-1 and 0 to
+the estimator, so the cells reach eu_cm as rows 0 to D-1, each once, in the
+order of the map. eu_cm holds the stream when the queue has no word or the
+writer has no room, which back-pressures eu_cfe as a full candidate FIFO
+does.
+
+eu_thr forms the release 1.0 combination as before and then applies
+CM_COMB to it and cmflag. The update needs a 64-bit subtract, a shift and an
+add, and the decision a leading-one search over 63 bits, a normalizing
+shift, a 16 x 16 multiply and a compare against a shifted product. These
+are spread over enough register stages that no stage holds more than a
+32-bit add or the multiply.
+
+8.2 Prefetch
+------------
+
+The in map is read on eu_rd's window client, which eu_fft uses in the
+Doppler pass and eu_ang for its channel table at the start of the range
+pass. eu_cm owns the client once the range pass has started and the table
+load is complete (rd_grant). It sends one command for the whole map: 2R
+elements per run from CM_IN_BASE + 8·RANGE_START, D runs at CM_ROW_STRIDE.
+It accepts a reservation only when the queue has room for the words of the
+burst, as eu_ct does with its slot credits, so read data is never refused.
+No command is sent with CM_INIT.
+
+The queue lives in accumulator banks 18 to 25 (BankCm, CmBanks), lent with
+the banks of eu_ang and eu_det, so LoanBanks grows from 18 to 26. The eight
+banks of 256 x 32 bits hold 1,024 map words. That covers 200 cycles of read
+latency at one word per cycle with room for a whole row in flight. A beat of
+two words is written and one word is read per cycle. Every bank request is
+driven from eu_cm's own registers, as the bank interface requires, so a
+lent bank returns its data in the cycle after the request, as for the other
+borrowers.
+
+8.3 Map writer
+--------------
+
+eu_nci's power-map client of eu_wr (WrPm) is idle in the range pass and is
+switched to eu_cm there. Each row goes out as one run from the 16-byte
+aligned address at or below CM_OUT_BASE + k·CM_ROW_STRIDE + 8·RANGE_START,
+in write commands that eu_wr splits into bursts of up to 16 beats that
+never cross 4 KB. The half beat outside the row at either end carries no strobes.
+A cell's word has always left the queue before its update is written, so an
+in-place map is read before it is rewritten. The range pass ends only after
+every map write is acknowledged, as for every other write.
+
+A map read or write error ends the job through the usual flush. eu_cm drops
+its queue and its pending words on flush, and the loan ends with the range
+pass.
+
+8.4 Budgets
+-----------
+
+The figures below are the targets of the feature.
+
+============================================  ===================================
+Item                                          Target
+============================================  ===================================
+eu_cm area in make synth                      at most 1,000 µm²
+Growth of the block for the feature           at most 1,500 µm²
+SRAM added                                    none (banks 18 to 25 on loan)
+Bus load per cell in the range pass           12 bytes read, 8 bytes written
+Cycles of a 294 x 256 range-only job, OS      at most 10% more with CM_EN than
+range CFAR (P = 16, G = 2), no snapshots      without
+False alarms in 10^6 exponential cells,       60 to 140
+CM_COMB = 2, W = 3, α_cm from the model
+============================================  ===================================
+
+The cycle and false-alarm figures are taken with the memory model of the
+requirements (read latency 120 to 200 cycles, random stalls). The
+false-alarm run starts from a steady-state map that the model writes into
+memory and continues with the RTL's own updates, frame by frame on
+alternating maps. The model sets α_cm by Monte Carlo at Pfa = 10^-4 with
+100/Pfa trials on a map at steady state, and checks it against the
+steady-state closed form of the single-pole clutter map,
+Pfa = Π over j ≥ 0 of 1/(1 + α·w·(1-w)^j) with w = 2^-W, within 10%.
+
+9. Reference model statistics
 =============================
 
 The reference model sets every CFAR multiplier as the Sum-CFAR paper does

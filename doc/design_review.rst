@@ -311,3 +311,68 @@ budgets. The findings are listed below.
        ROM has two read ports, parity is the XOR of all bits of w, and the
        accumulator is stated as 32 single-port banks as built.
      - tb_ang, tb_ang_eng (bank-conflict assertions), make synth
+
+4. Clutter-map CFAR
+===================
+
+The plan for the clutter map (eu_cm, the map prefetch in lent banks, the map
+writer and the host rules) was reviewed in the same way, from the
+requirements and the plan alone. The reviewer also recomputed the bus load,
+the latency that the queue covers, the bank schedule, the 10% cycle target,
+the run time of the false-alarm test and the Monte Carlo against the closed
+form, and found no fault there. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 28
+     - Slices [0, 294) and [237, 531) of one frame run one after the other
+       on the same instance with CM_IN_BASE = CM_OUT_BASE. The first job
+       updates cell 260 from μ = 5 to 16.875 (x = 100, W = 3). The second
+       job reads 16.875 as μ, its threshold rises from 61 to 207, and a
+       detection that a single job over the whole range finds is lost.
+     - Medium
+     - A map is updated in place only when no other job of the same frame,
+       on any instance or the same one, overlaps the computed range.
+       Overlapping slices use separate in and out maps. This is a host rule
+       of the specification (section 15.6).
+     - top_cm_slices (two overlapping slices on separate maps against one
+       job over the whole range)
+   * - 29
+     - eu_pk loads rows D-1, 0, ..., D-1, 0. If the first and last loads
+       reach the estimator, eu_cm gives map row 0 to the load of row D-1,
+       every row is one off, and at the 33rd row of a D = 32 job the queue
+       stays empty and the job hangs.
+     - Medium
+     - The two neighbour-only loads take no map word. eu_pk does not stream
+       them to the estimator.
+     - top_cm_d32_peak (D = 32 with peak confirmation on and off, against
+       the model, with the cycle watchdog)
+   * - 30
+     - An in-place CM job is reset at row 100 of 256. Rows 0 to 99 are
+       updated and the job has no completion. Software that is not told to
+       start again decides those rows against this frame's estimate, and
+       with alternating maps the next frame reads rows from two frames back.
+     - Low
+     - After any CM_EN job that does not complete with OK, a reset
+       included, the map is undefined and the next frame of those cells
+       runs with CM_INIT (specification section 15.7).
+     - top_cm_reset (reset in the middle of a CM job, then a CM_INIT job
+       against the model)
+   * - 31
+     - Instance 2 starts frame f+1 (reads map B, writes map A) while the
+       frame-f job of instance 1 still waits behind corner-radar jobs.
+       Instance 2 writes the overlap cells of A before instance 1 reads
+       them for frame f.
+     - Low
+     - No job of frame f+1 whose computed range overlaps a job of frame f
+       starts before that job completes. This is a host rule of the
+       specification.
+     - Specification section 15.6 (host rules), top_cm_slices (frames run
+       in that order)

@@ -26,7 +26,9 @@ descriptor selects both passes, the Doppler pass alone or the range pass
 alone, in which case the power map is taken from memory. With angle
 estimation enabled, the range pass also estimates the azimuth and elevation
 of every record from its channel snapshot and writes them with the record
-(section 14).
+(section 14). With the clutter map enabled, the range pass also tests every
+cell against its own background estimate from earlier frames, held in memory,
+and writes the updated estimate back (section 15).
 
 All coordinates are frame coordinates. The descriptor gives a computed range
 [range_start, range_start + range_count) and a reported range inside it.
@@ -135,7 +137,7 @@ with no wait state.
 Offset   Name            Access  Function
 =======  ==============  ======  ==========================================
 0x000    ID              RO      0x45555250
-0x004    VERSION         RO      0x00010001
+0x004    VERSION         RO      0x00010002
 0x008    CTRL            RW      Enable and abort
 0x00C    STATUS          RO      Engine state
 0x010    RING_BASE_LO    RW      Ring base address, bits 31:7
@@ -162,7 +164,7 @@ The fields are listed below. Every field not listed reads 0.
 Register       Bits    Reset  Access  Field
 =============  ======  =====  ======  ====================================
 VERSION        31:16   1      RO      MAJOR. Release major number
-VERSION        15:0    1      RO      MINOR. Release minor number
+VERSION        15:0    2      RO      MINOR. Release minor number
 CTRL           0       0      RW      ENABLE. The block starts descriptors
                                       while it is set.
 CTRL           1       0      WO      ABORT. Writing 1 aborts the running
@@ -251,6 +253,14 @@ Hardware sets an IRQ_STATUS bit in the cycle that      The bit stays set.
 software clears it
 Descriptor changed in memory while it runs             No effect, except that the block
                                                        overwrites its status words at the end.
+A clutter-map word read and rewritten by one job       The read data of the word is received
+(CM_IN_BASE = CM_OUT_BASE)                             before the write burst of its updated word
+                                                       is issued.
+Channel-table read and clutter-map read of one range   Every burst of the table read is issued
+pass                                                   before the first burst of the map read.
+Clutter-map reads and power-map reads of one range     The order is free.
+pass
+Clutter-map writes and record or snapshot writes       The order is free.
 =====================================================  ==========================================
 
 4. Descriptor ring
@@ -267,8 +277,8 @@ RING_BASE + DESC_SIZE·CONS_IDX.
 A descriptor is handled in these steps:
 
 1. The first 96 bytes are fetched as one burst of six beats, or with
-   DESC_SIZE = 256 the first 144 bytes as one run of nine beats. That run is
-   one burst, split in two only where it crosses a 4-KB boundary, which
+   DESC_SIZE = 256 the first 176 bytes as one run of eleven beats. That run
+   is one burst, split in two only where it crosses a 4-KB boundary, which
    happens when RING_BASE is not a multiple of 256.
 2. The fields are validated (section 6). A descriptor that fails is not run.
 3. The configuration is latched for the job. Per-job counters are cleared.
@@ -276,7 +286,8 @@ A descriptor is handled in these steps:
    Doppler pass runs and every write of it is acknowledged.
 5. If the range pass is selected, it runs and every write of it is
    acknowledged. With ANG_EN it includes the channel-table read and the angle
-   estimation of every record (section 14).
+   estimation of every record (section 14), and with CM_EN the clutter-map
+   reads and writes (section 15).
 6. The 32-byte completion status (section 7) is written at descriptor offset
    0x60 as one burst of two beats, and its response is awaited.
 7. CONS_IDX advances by one, modulo RING_SIZE. JOB_COUNT increments. The
@@ -293,15 +304,16 @@ A 128-byte descriptor is 24 words of configuration followed by 8 words of
 status. A 256-byte descriptor holds the same 32 words in its first half and
 further configuration words from offset 0x80, which the block reads only
 with DESC_SIZE = 256. Reserved bits are ignored and should be written as 0,
-except that ANG_EN is checked in both sizes (rule 14). The words are listed
-below.
+except that ANG_EN and CM_EN are checked in both sizes (rules 14 and 18).
+The words are listed below.
 
 ======  =================  =============================================
 Offset  Word               Fields
 ======  =================  =============================================
 0x00    CTRL               PASS 1:0, IRQ_EN 2, SNAP_EN 3, PEAK_EN 4,
                            EDGE 5, COMBINE 7:6, FFT_LOG2 11:8,
-                           NCI_SHIFT 20:16, ANG_EN 24
+                           NCI_SHIFT 20:16, ANG_EN 24, CM_EN 25,
+                           CM_INIT 26
 0x04    GEOM               CHANNELS 8:0, STAGE_SCALE 24:16
 0x08    RANGE              RANGE_START 9:0, RANGE_COUNT 26:16
 0x0C    REPORT             REP_START 9:0, REP_COUNT 26:16
@@ -333,44 +345,61 @@ Offset  Word               Fields
 0x84    TBL_BASE           Channel table base, bits 31:0
 0x88    TBL_BASE_HI        Channel table base bits 39:32 in 7:0
 0x8C    reserved           Read by the block, ignored
+0x90    CM                 CM_WLOG2 3:0, CM_COMB 9:8
+0x94    CM_SCALE           Clutter-map scale: M 15:0, E 20:16
+0x98    CM_IN_BASE         Base of the map read, bits 31:0
+0x9C    CM_OUT_BASE        Base of the map written, bits 31:0
+0xA0    CM_BASE_HI         Bits 39:32 of CM_IN_BASE 7:0,
+                           CM_OUT_BASE 15:8
+0xA4    CM_ROW_STRIDE      Bytes between Doppler rows of both maps
+0xA8    reserved           Read by the block, ignored
+0xAC    reserved           Read by the block, ignored
 ======  =================  =============================================
 
 The meaning and legal values of the fields are given below.
 
-============  ===========================================================
-Field         Meaning
-============  ===========================================================
-PASS          1 Doppler pass only, 2 range pass only, 3 both
-IRQ_EN        Set IRQ_STATUS.DONE when this descriptor completes
-SNAP_EN       Gather a channel snapshot for every record
-PEAK_EN       Confirm candidates as 3 by 3 local maxima (section 11.1)
-EDGE          Range-edge policy: 0 mirrored, 1 full side alone
-COMBINE       0 AND, 1 OR, 2 Doppler decision only, 3 range decision only
-FFT_LOG2      log2 of the FFT size D (5 to 9). The chirp count equals D.
-NCI_SHIFT     Right shift of the square-law power, 0 to 31
-CHANNELS      Virtual channels C, 1 to 256
-STAGE_SCALE   Bit s halves the output of FFT stage s (section 9.2)
-RANGE_START   First computed range bin
-RANGE_COUNT   Computed range bins R, 1 to 1024, RANGE_START + R at most 1024
-REP_START     First reported range bin
-REP_COUNT     Reported range bins, 0 to R
-REC_LIMIT     Maximum number of records written by the job
-P             Reference cells per side, 2 to 64
-G             Guard cells per side, 0 to 8
-NLOG2         log2 of the group size n for Sum-n (0 to 3)
-MODE          0 CA, 1 GO, 2 SO, 3 OS, 4 censored mean (CM), 5 Sum-n (SUM)
-K             Rank k for OS, CM and SUM
-M, E          Threshold scale M·2^(E-26), M unsigned 16 bits, E 0 to 31
-KE            Rank at a one-sided range edge for OS, CM and SUM
-ANG_EN        Estimate azimuth and elevation for every record (section 14)
-A_LOG2        log2 of the azimuth columns A of the channel grid (3 to 7)
-ROWS          Elevation rows of the channel grid (1 to 16)
-E_LOG2        log2 of the elevation FFT size E (0 to 5). E = 1 turns the
-              elevation FFT off.
-AZ_SCALE      Bit s halves the output of azimuth FFT stage s
-EL_SCALE      Bit s halves the output of elevation FFT stage s
-TBL_BASE      Channel table base (section 8)
-============  ===========================================================
+=============  ===========================================================
+Field          Meaning
+=============  ===========================================================
+PASS           1 Doppler pass only, 2 range pass only, 3 both
+IRQ_EN         Set IRQ_STATUS.DONE when this descriptor completes
+SNAP_EN        Gather a channel snapshot for every record
+PEAK_EN        Confirm candidates as 3 by 3 local maxima (section 11.1)
+EDGE           Range-edge policy: 0 mirrored, 1 full side alone
+COMBINE        0 AND, 1 OR, 2 Doppler decision only, 3 range decision only
+FFT_LOG2       log2 of the FFT size D (5 to 9). The chirp count equals D.
+NCI_SHIFT      Right shift of the square-law power, 0 to 31
+CHANNELS       Virtual channels C, 1 to 256
+STAGE_SCALE    Bit s halves the output of FFT stage s (section 9.2)
+RANGE_START    First computed range bin
+RANGE_COUNT    Computed range bins R, 1 to 1024, RANGE_START + R at most 1024
+REP_START      First reported range bin
+REP_COUNT      Reported range bins, 0 to R
+REC_LIMIT      Maximum number of records written by the job
+P              Reference cells per side, 2 to 64
+G              Guard cells per side, 0 to 8
+NLOG2          log2 of the group size n for Sum-n (0 to 3)
+MODE           0 CA, 1 GO, 2 SO, 3 OS, 4 censored mean (CM), 5 Sum-n (SUM)
+K              Rank k for OS, CM and SUM
+M, E           Threshold scale M·2^(E-26), M unsigned 16 bits, E 0 to 31
+KE             Rank at a one-sided range edge for OS, CM and SUM
+ANG_EN         Estimate azimuth and elevation for every record (section 14)
+A_LOG2         log2 of the azimuth columns A of the channel grid (3 to 7)
+ROWS           Elevation rows of the channel grid (1 to 16)
+E_LOG2         log2 of the elevation FFT size E (0 to 5). E = 1 turns the
+               elevation FFT off.
+AZ_SCALE       Bit s halves the output of azimuth FFT stage s
+EL_SCALE       Bit s halves the output of elevation FFT stage s
+TBL_BASE       Channel table base (section 8)
+CM_EN          Clutter-map test in the range pass (section 15)
+CM_INIT        Start the clutter map from the powers of this frame. The in
+               map is not read.
+CM_WLOG2       Update shift W of the clutter map (1 to 8)
+CM_COMB        0 AND, 1 OR, 2 clutter-map decision alone (section 15.4)
+CM_IN_BASE     Base of the clutter map read by the job (in map)
+CM_OUT_BASE    Base of the clutter map written by the job (out map)
+CM_ROW_STRIDE  Bytes between Doppler rows, the same for both maps
+=============  ===========================================================
 
 6. Validation
 =============
@@ -409,6 +438,12 @@ Rule  Condition for acceptance
 16    With ANG_EN: A_LOG2 is 3 to 7, ROWS is 1 to 16, ROWS·2^A_LOG2 ≤ 512,
       E_LOG2 is 0 to 5, and 2^E_LOG2 ≥ ROWS unless E_LOG2 = 0
 17    With ANG_EN: TBL_BASE is a multiple of 16
+18    CM_EN = 0, or DESC_SIZE = 256
+19    CM_EN = 0, or PASS is 2 or 3
+20    With CM_EN: CM_WLOG2 is 1 to 8 and CM_COMB is 0 to 2
+21    With CM_EN: CM_IN_BASE, CM_OUT_BASE and CM_ROW_STRIDE are multiples of
+      16
+22    With CM_EN: CM_ROW_STRIDE ≥ 8·R
 ====  ==========================================================================
 
 K and KE are not used in CA, GO and SO, and NLOG2 is used only in SUM. OS
@@ -455,8 +490,9 @@ section 11.3. ERR_ADDR and ERR_INFO are 0 unless the code is AXI.
 
 After an ABORTED or AXI completion, the Doppler cube and the power map of
 the computed range are undefined if the job ended before its Doppler pass
-finished, and records and snapshots beyond REC_COUNT are undefined. Every
-other byte of memory is as the specification gives it.
+finished, and records and snapshots beyond REC_COUNT are undefined. The
+clutter maps of a CM_EN job are undefined as section 15.7 gives. Every other
+byte of memory is as the specification gives it.
 
 8. Memory formats
 =================
@@ -466,17 +502,19 @@ both two's complement. Little-endian byte order is used throughout. The
 buffers of a job are listed below, with r an absolute range bin, m a chirp,
 k a Doppler bin and c a channel.
 
-=============  ============================================================  ==============
-Buffer         Address of one element                                        Access
-=============  ============================================================  ==============
-Cube           CUBE_BASE + c·CUBE_CHAN_STRIDE + m·CUBE_CHIRP_STRIDE + 4r     read
-Window table   WIN_BASE + 2m, 16-bit unsigned, 1.0 is 32768                  read
-Doppler cube   DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4k           write, gather
-Power map      PM_BASE + k·PM_ROW_STRIDE + 4r                                write or read
-Records        REC_BASE + 16·i for record i, REC_BASE + 32·i with ANG_EN     write
-Snapshots      SNAP_BASE + i·SNAP_STRIDE + 4c for record i                   write
-Channel table  TBL_BASE + 8c, two words per channel                          read
-=============  ============================================================  ==============
+===============  ============================================================  ==============
+Buffer           Address of one element                                        Access
+===============  ============================================================  ==============
+Cube             CUBE_BASE + c·CUBE_CHAN_STRIDE + m·CUBE_CHIRP_STRIDE + 4r     read
+Window table     WIN_BASE + 2m, 16-bit unsigned, 1.0 is 32768                  read
+Doppler cube     DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4k           write, gather
+Power map        PM_BASE + k·PM_ROW_STRIDE + 4r                                write or read
+Records          REC_BASE + 16·i for record i, REC_BASE + 32·i with ANG_EN     write
+Snapshots        SNAP_BASE + i·SNAP_STRIDE + 4c for record i                   write
+Channel table    TBL_BASE + 8c, two words per channel                          read
+Clutter map in   CM_IN_BASE + k·CM_ROW_STRIDE + 8r, one 64-bit word            read
+Clutter map out  CM_OUT_BASE + k·CM_ROW_STRIDE + 8r, one 64-bit word           write
+===============  ============================================================  ==============
 
 The Doppler pass reads the cube only for r in the computed range, m from 0
 to D-1 and c from 0 to C-1, and writes the Doppler cube and the power map
@@ -484,8 +522,10 @@ only for r in the computed range. The power-map word is the accumulated
 power in bits 30:0 and the Doppler decision in bit 31. The range pass reads
 the power map for the computed range and every Doppler bin, and reads the
 Doppler cube only for the gathers of SNAP_EN and ANG_EN. With ANG_EN it
-also reads the channel table once. Bytes of a partial beat outside the
-computed range are written with their strobes low.
+also reads the channel table once. With CM_EN it reads the in map, except
+with CM_INIT, and writes the out map, both for the computed range and every
+Doppler bin (section 15.1). Bytes of a partial beat outside the computed
+range are written with their strobes low.
 
 A record is 16 bytes, or 32 bytes with ANG_EN, laid out as below.
 
@@ -685,7 +725,8 @@ the line of range bin r. It is stored in bit 31 of the power-map word.
 
 A range-pass CUT is a candidate when the combination of its Doppler
 decision d (bit 31 of its word) and its range decision g is true: d AND g
-for COMBINE = 0, d OR g for 1, d for 2 and g for 3.
+for COMBINE = 0, d OR g for 1, d for 2 and g for 3. With CM_EN this result
+is combined with the clutter-map decision as section 15.4 gives.
 
 10.6 Margin
 -----------
@@ -759,8 +800,8 @@ Validation fails                                 No data access. Completion with
                                                  next descriptor runs.
 SLVERR or DECERR on a data read or write of a    Flush. Completion with AXI and the first
 job (window table, cube, power map, channel      failing address. The next descriptor runs.
-table, gather, Doppler cube, power map,
-snapshot or record write)
+table, clutter map, gather, Doppler cube, power
+map, clutter map, snapshot or record write)
 Abort while BUSY and before the completion       Flush. Completion with ABORTED, or with AXI
 write is issued                                  if an error response of the job arrives
                                                  before the completion write. The next
@@ -884,3 +925,137 @@ SNAP_EN the gathered elements are used for the angle alone, no snapshot is
 written and bit 31 of record word 0 is 0. The write order and REC_COUNT
 follow sections 11.2 and 11.3. An error response on the channel-table read
 ends the job with AXI, as any data read error does.
+
+15. Clutter-map CFAR
+====================
+
+With CM_EN = 1 the range pass keeps a background estimate μ for every cell
+(k, r) of the computed range from one frame to the next, and tests the power
+x of the cell against α_cm·μ. This is the clutter-mapping detector of the
+CFAR thesis ("Combatting Inherent Vulnerabilities of CFAR Algorithms and a
+New Robust CFAR Design", chapter IV, section D.2). A job reads the estimates
+of its cells from the in map at CM_IN_BASE, decides every cell against them
+and writes the updated estimates to the out map at CM_OUT_BASE. The host
+normally alternates two maps from frame to frame. CM_EN needs a 256-byte
+descriptor and the range pass (rules 18 and 19). With CM_EN = 0 no map is
+accessed, and CM_INIT and the CM words are ignored.
+
+In this section x is bits 30:0 of the power-map word of the cell, W is
+CM_WLOG2, and M and E are the fields of CM_SCALE, so α_cm = M·2^(E-26).
+
+15.1 Map
+--------
+
+A map holds one 64-bit little-endian word per cell, at the address given in
+section 8. The word is laid out as below.
+
+=====  ================================================================
+Bits   Field
+=====  ================================================================
+62:0   m = μ·2^32, the estimate as an unsigned Q31.32 number
+63     Written as 0, ignored on read
+=====  ================================================================
+
+A job reads the words of rows 0 to D-1 and of the range bins of its computed
+range from the in map, each exactly once, and writes the same words of the
+out map, each exactly once. Rows are processed in order from 0 to D-1. No
+other word of either map is read or written. With CM_INIT the in map is not
+read.
+
+15.2 Update
+-----------
+
+The word written for a cell is m' = m + floor((x·2^32 - m) / 2^W), where
+the difference is exact and signed, so the division is an arithmetic shift.
+m' lies between m and x·2^32 and needs no clip. For example, μ = 5,
+x = 100 and W = 3 give μ' = 16.875. With CM_INIT, m' = x·2^32.
+
+15.3 Decision
+-------------
+
+The clutter-map decision c of a cell is computed from m, the word read
+before the update, in the steps below. All values are integers.
+
+1. If m = 0, c = (x > 0).
+2. Otherwise let L = floor(log2 m). For L ≥ 15, mt = floor(m / 2^(L-15))
+   and sh = L - 15. For L < 15, mt = m and sh = 0.
+3. With prod = M·mt (at most 32 bits) and d = E + sh - 58, c = (x > prod·2^d)
+   when d ≥ 0 and c = (x > floor(prod / 2^(-d))) when d < 0.
+
+This is the exact comparison x > α_cm·μ_t, where μ_t = mt·2^sh / 2^32 is μ
+truncated to 16 significant bits. Multiplying x and μ by the same power of
+two, without losing a bit of either, therefore leaves every decision
+unchanged. With CM_INIT, c is not used.
+
+15.4 Combination
+----------------
+
+Let a be the result of section 10.5, the COMBINE of the Doppler and range
+decisions. A range-pass CUT is a candidate as given below.
+
+=====  =======  =======  =========
+CM_EN  CM_INIT  CM_COMB  Candidate
+=====  =======  =======  =========
+0      any      any      a
+1      1        any      a
+1      0        0        a AND c
+1      0        1        a OR c
+1      0        2        c
+=====  =======  =======  =========
+
+Peak confirmation, the reported range, the record limit, records, snapshots
+and angles then follow sections 11 and 14 unchanged. The record format does
+not change and does not show c. Its Doppler and range decisions, statistic
+and margin are those of sections 10.4 to 10.6.
+
+15.5 Map traffic
+----------------
+
+The in map is read in the range pass, row by row from k = 0, each row as one
+run of 8·R bytes from CM_IN_BASE + k·CM_ROW_STRIDE + 8·RANGE_START. A run is
+read in bursts from the 16-byte aligned address at or below its start, so up
+to 8 bytes before and after the row can be read. With ANG_EN the
+channel-table read comes first (section 3.1).
+
+Each row of the out map is written as one run from the 16-byte aligned
+address at or below CM_OUT_BASE + k·CM_ROW_STRIDE + 8·RANGE_START, in bursts
+of up to 16 beats that never cross a 4-KB boundary. Where a row starts or
+ends in the middle of a beat, the 8-byte half outside the row is written
+with its strobes low. The job completes only after the response of its last
+map write.
+
+15.6 Host rules
+---------------
+
+The block does not check the rules below. Software must keep them for the
+maps to hold the values of sections 15.2 and 15.3.
+
+1. CM_IN_BASE = CM_OUT_BASE is allowed only for a job whose computed range
+   overlaps that of no other job of the same frame, on any instance or on
+   the same one. A job reads every word before it rewrites it, but another
+   job of the frame would read words already updated for this frame.
+2. Jobs of one frame whose computed ranges overlap use separate in and out
+   maps. Given the same in map and power map, they write identical words to
+   the cells they share.
+3. With alternating maps, no job of frame f+1 whose computed range overlaps
+   a job of frame f starts before that job has completed, because it writes
+   the map that the job of frame f still reads.
+4. The words that a job uses in its in map and in its out map are either the
+   same words (CM_IN_BASE = CM_OUT_BASE) or have no byte in common.
+5. After a CM_EN job that did not complete with OK, a reset of the block
+   included, the next frame of its cells runs with CM_INIT (section 15.7).
+
+15.7 Errors, abort and reset
+----------------------------
+
+An error response on a map read or a map write ends the job with code AXI
+and the failing address, as for any data access (section 12). ERR_INFO
+gives source 1 for a map read and 2 for a map write. A map access belongs to
+no record, so REC_COUNT keeps the definition of section 11.3.
+
+After a CM_EN job that completes with ABORTED or AXI, or that is cut short
+by a reset of the block, the words of its computed range in the out map are
+undefined, and with CM_IN_BASE = CM_OUT_BASE so are those of the in map.
+Software must then run the next frame of those cells with CM_INIT. A
+descriptor that completes with CONFIG makes no data access and leaves both
+maps unchanged.

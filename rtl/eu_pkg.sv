@@ -97,6 +97,17 @@ package eu_pkg;
   localparam logic [LqW-1:0] LqOfZero = 16'hFFFF;
 
   // ===========================================================================
+  // Clutter map
+  // ===========================================================================
+
+  localparam int unsigned CmWordW    = 64;  // map word, mu in Q31.32 in bits 62:0
+  localparam int unsigned CmMuW      = 63;
+  localparam int unsigned CmFracW    = 32;
+  localparam int unsigned CmWlog2W   = 4;   // W, 1 to 8
+  localparam int unsigned CmWlog2Min = 1;
+  localparam int unsigned CmWlog2Max = 8;
+
+  // ===========================================================================
   // Arithmetic widths
   // ===========================================================================
 
@@ -192,8 +203,19 @@ package eu_pkg;
     RULE_ANG_SIZE  = 8'd14,
     RULE_ANG_PASS  = 8'd15,
     RULE_ANG_GRID  = 8'd16,
-    RULE_ANG_ALIGN = 8'd17
+    RULE_ANG_ALIGN = 8'd17,
+    RULE_CM_SIZE   = 8'd18,
+    RULE_CM_PASS   = 8'd19,
+    RULE_CM_PARAM  = 8'd20,
+    RULE_CM_ALIGN  = 8'd21,
+    RULE_CM_STRIDE = 8'd22
   } rule_e;
+
+  typedef enum logic [1:0] {
+    CM_COMB_AND   = 2'd0,
+    CM_COMB_OR    = 2'd1,
+    CM_COMB_ALONE = 2'd2
+  } cm_comb_e;
 
   // ===========================================================================
   // Descriptor, as stored in memory
@@ -240,12 +262,20 @@ package eu_pkg;
   localparam int unsigned DwAng       = 32;
   localparam int unsigned DwTblBase   = 33;
   localparam int unsigned DwTblBaseHi = 34;
+  localparam int unsigned DwCm        = 36;
+  localparam int unsigned DwCmScale   = 37;
+  localparam int unsigned DwCmInBase  = 38;
+  localparam int unsigned DwCmOutBase = 39;
+  localparam int unsigned DwCmBaseHi  = 40;
+  localparam int unsigned DwCmStride  = 41;
 
   // Words 24 to 31 (status) are not used, and words 32 to 35 are zero in a
   // ring of 128-byte descriptors.
   typedef logic [DescLargeWords*32-1:0] desc_raw_t;
 
-  localparam int unsigned CtrlAngEn = 24;
+  localparam int unsigned CtrlAngEn  = 24;
+  localparam int unsigned CtrlCmEn   = 25;
+  localparam int unsigned CtrlCmInit = 26;
 
   // ===========================================================================
   // Shadow configuration of one job
@@ -304,6 +334,14 @@ package eu_pkg;
     logic [AngAzStages-1:0] az_scale;
     logic [AngElStages-1:0] el_scale;
     logic [AxiAddrW-1:0]   tbl_base;
+    logic                  cm_en;
+    logic                  cm_init;
+    logic [CmWlog2W-1:0]   cm_wlog2;
+    logic [1:0]            cm_comb;
+    scale_t                cm_scale;
+    logic [AxiAddrW-1:0]   cm_in_base;
+    logic [AxiAddrW-1:0]   cm_out_base;
+    logic [StrideW-1:0]    cm_row_stride;
   } cfg_t;
 
   // ===========================================================================
@@ -442,6 +480,12 @@ package eu_pkg;
     logic              line_last;
   } cfe_out_t;
 
+  // eu_cm to eu_thr: the estimator output with the clutter-map decision
+  typedef struct packed {
+    cfe_out_t cut;
+    logic     cmflag;
+  } thr_in_t;
+
   typedef struct packed {
     logic                flag;
     logic [DopplerW-1:0] idx;
@@ -554,7 +598,7 @@ package eu_pkg;
   localparam logic [ApbAddrW-1:0] RegPerfJob    = 12'h04C;
 
   localparam logic [31:0] IdValue      = 32'h4555_5250;
-  localparam logic [31:0] VersionValue = 32'h0001_0001;
+  localparam logic [31:0] VersionValue = 32'h0001_0002;
 
   localparam int unsigned RingIdxW  = 12;
   localparam int unsigned RingSizeW = 13;
@@ -645,6 +689,14 @@ package eu_pkg;
     c.az_scale          = desc_word(raw, DwAng)[22:16];
     c.el_scale          = desc_word(raw, DwAng)[28:24];
     c.tbl_base          = {desc_word(raw, DwTblBaseHi)[7:0], desc_word(raw, DwTblBase)};
+    c.cm_en             = 1'b0;
+    c.cm_init           = 1'b0;
+    c.cm_wlog2          = '0;
+    c.cm_comb           = '0;
+    c.cm_scale          = '0;
+    c.cm_in_base        = '0;
+    c.cm_out_base       = '0;
+    c.cm_row_stride     = '0;
     return c;
   endfunction
 
