@@ -365,7 +365,7 @@ package eu_pkg;
   localparam int unsigned RdRow      = 3;
   localparam int unsigned RdGather   = 4;
   localparam int unsigned RdOutstand = 32;
-  localparam int unsigned RunElemW   = 11;  // 1 to 1024 elements
+  localparam int unsigned RunElemW   = 12;  // 1 to 2048 elements
   localparam int unsigned RsvElemW   = 7;   // 1 to 64 elements
 
   // three-dimensional fetch of 4-byte elements
@@ -552,6 +552,8 @@ package eu_pkg;
   localparam int unsigned BankHold   = 14;  // snapshot holds, one per record
   localparam int unsigned AngBanks   = 14;  // banks 0 to 13 belong to eu_ang
   localparam int unsigned HoldBanks  = 4;   // banks 14 to 17 belong to eu_det
+  localparam int unsigned BankCm     = 18;  // clutter-map prefetch queue
+  localparam int unsigned CmBanks    = 8;   // banks 18 to 25 belong to eu_cm
 
   typedef struct packed {
     logic                 req;
