@@ -16,4 +16,5 @@ rtl/common/eu_rr_arb.sv
 -f rtl/pk/pk.f
 -f rtl/det/det.f
 -f rtl/ang/ang.f
+-f rtl/cm/cm.f
 rtl/eu_top.sv
