@@ -159,7 +159,8 @@ module eu_cm_queue
   // ===========================================================================
 
   // Reads come at most every other cycle and win their group. The oldest
-  // waiting slots are written in order into the groups a read leaves free.
+  // waiting slots are written in order. A slot waits only behind a read, and
+  // no read follows a read, so two waiting slots always go out together.
 
   logic [      PtrW-1:0] pending;
   logic [           1:0] candidates;
@@ -192,8 +193,7 @@ module eu_cm_queue
                       && (rd_slot_q != sched_slot_q) && (land_next <= LandCountW'(LandDepth - 2));
   assign write_first  = fetch_q && !flush_i && (candidates != '0)
                       && !(read_go && (read_group == sched_slot_q[0]));
-  assign write_second = write_first && (candidates == 2'd2)
-                      && !(read_go && (read_group == second_slot[0]));
+  assign write_second = write_first && (candidates == 2'd2);
 
   always_comb begin
     for (int group = 0; group < Groups; group++) begin
@@ -349,12 +349,12 @@ module eu_cm_queue
   `EU_ASSERT(read_written_slot, read_go |-> (sched_slot_q - rd_slot_q) != '0)
   `EU_ASSERT(read_spacing, read_q |-> !read_go)
   `EU_ASSERT(write_waits_one_cycle, !flush_i && pending == PtrW'(2) |-> write_first && write_second)
+  `EU_ASSERT(second_write_free, write_second |-> !(read_go && (read_group == second_slot[0])))
   `EU_ASSERT(land_bound, 32'(land_count_q) <= LandDepth)
   `EU_ASSERT(requests_in_range_pass, (req_q != '0) |-> range_pass_i)
   `EU_COVER(queue_full, rd_rsv_valid_i && fetch_q && !rd_rsv_ready_o)
   `EU_COVER(queue_empty, fetch_q && range_pass_i && word_ready_i && !word_valid_o)
   `EU_COVER(write_deferred, (candidates != '0) && fetch_q && !flush_i && !write_first)
-  `EU_COVER(second_write_deferred, write_first && (candidates == 2'd2) && !write_second)
   `EU_COVER(two_writes, write_second)
   `EU_COVER(half_slot, land_push && !land_two)
 

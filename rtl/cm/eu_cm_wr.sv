@@ -36,10 +36,8 @@ module eu_cm_wr
   localparam int unsigned BufBeats = 4;
   localparam int unsigned IndexW = $clog2(BufBeats);
   localparam int unsigned CountW = $clog2(BufBeats + 1);
-  localparam int unsigned MaxCmdBeats = 4;
-  localparam int unsigned MinCmdBeats = 2;
+  localparam int unsigned CmdBeats = 2;
   localparam int unsigned RowBeatW = RangeCntW;  // up to 513 beats
-  localparam int unsigned PageRoomW = 9;  // 1 to 256 beats
   localparam int unsigned AckW = $clog2(WrOutstand + BufBeats + 1);
   localparam int unsigned HalfBytes = AxiStrbW / 2;
 
@@ -133,47 +131,32 @@ module eu_cm_wr
   // Command formation
   // ===========================================================================
 
-  // Commands walk the rows in the order of the fill. A command takes the
-  // complete beats not yet given to one, up to four, never past the row's
-  // end or a 4-KB boundary. Two beats are awaited where the row allows, so
-  // short commands are formed only when eu_wr takes them at once.
+  // Commands walk the rows in the order of the fill, two complete beats each,
+  // or one at a row's end or a 4-KB boundary. With four beats held, the fill
+  // goes on while a command waits for eu_wr, which longer commands would stop.
 
-  logic [ AxiAddrW-1:0] row_base_q;
-  logic [ AxiAddrW-1:4] cmd_addr_q;
-  logic [ RowBeatW-1:0] cmd_left_q;
-  logic [   DopplerW:0] cmd_rows_q;
-  logic                 cmd_valid_q;
-  logic [ AxiAddrW-1:4] cmd_out_addr_q;
-  logic [   CountW-1:0] cmd_beats_q;
-  logic [   CountW-1:0] owed_q;
-  logic [ RowBeatW-1:0] row_beats;
-  logic [ AxiAddrW-1:0] next_row;
-  logic [   CountW-1:0] eligible;
-  logic [PageRoomW-1:0] page_room;
-  logic [   CountW-1:0] target;
-  logic [   CountW-1:0] threshold;
-  logic [   CountW-1:0] form_beats;
-  logic                 form;
-  logic                 form_row_end;
+  logic [AxiAddrW-1:0] row_base_q;
+  logic [AxiAddrW-1:4] cmd_addr_q;
+  logic [RowBeatW-1:0] cmd_left_q;
+  logic [  DopplerW:0] cmd_rows_q;
+  logic                cmd_valid_q;
+  logic                cmd_row_end_q;
+  logic [  CountW-1:0] cmd_beats_q;
+  logic [  CountW-1:0] owed_q;
+  logic [RowBeatW-1:0] row_beats;
+  logic [AxiAddrW-1:0] next_row;
+  logic [  CountW-1:0] eligible;
+  logic                page_last;
+  logic [  CountW-1:0] form_beats;
+  logic                form;
+  logic                form_row_end;
 
   assign row_beats = RowBeatW'((RowBeatW'(row_addr_i[3]) + row_words_i + 1'b1) >> 1);
-  assign next_row  = row_base_q + AxiAddrW'(row_stride_i);
-  assign eligible  = complete_q - owed_q - (cmd_valid_q ? cmd_beats_q : '0);
-  assign page_room = PageRoomW'(PageBytes / BeatBytes) - PageRoomW'(cmd_addr_q[11:4]);
-
-  always_comb begin
-    target = CountW'(MaxCmdBeats);
-    if (cmd_left_q < RowBeatW'(target)) begin
-      target = CountW'(cmd_left_q);
-    end
-    if (page_room < PageRoomW'(target)) begin
-      target = CountW'(page_room);
-    end
-    threshold  = (target < CountW'(MinCmdBeats)) ? target : CountW'(MinCmdBeats);
-    form_beats = (eligible < target) ? eligible : target;
-  end
-
-  assign form = !cmd_valid_q && !flush_i && (cmd_rows_q != '0) && (eligible >= threshold);
+  assign next_row = row_base_q + AxiAddrW'(row_stride_i);
+  assign eligible = complete_q - owed_q - (cmd_valid_q ? cmd_beats_q : '0);
+  assign page_last = (cmd_addr_q[11:4] == 8'hFF);
+  assign form_beats = (page_last || (cmd_left_q == RowBeatW'(1))) ? CountW'(1) : CountW'(CmdBeats);
+  assign form = !cmd_valid_q && !flush_i && (cmd_rows_q != '0) && (eligible >= form_beats);
   assign form_row_end = (RowBeatW'(form_beats) == cmd_left_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,24 +191,27 @@ module eu_cm_wr
     end
   end
 
+  // The command address moves on when the command is taken
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       row_base_q <= row_addr_i;
       cmd_addr_q <= row_addr_i[AxiAddrW-1:4];
-    end else if (form) begin
-      cmd_out_addr_q <= cmd_addr_q;
-      cmd_beats_q    <= form_beats;
-      if (form_row_end) begin
+    end else if (cmd_fire) begin
+      if (cmd_row_end_q) begin
         row_base_q <= next_row;
         cmd_addr_q <= next_row[AxiAddrW-1:4];
       end else begin
-        cmd_addr_q <= cmd_addr_q + (AxiAddrW - 4)'(form_beats);
+        cmd_addr_q <= cmd_addr_q + (AxiAddrW - 4)'(cmd_beats_q);
       end
+    end
+    if (form) begin
+      cmd_beats_q   <= form_beats;
+      cmd_row_end_q <= form_row_end;
     end
   end
 
   assign wr_cmd_valid_o = cmd_valid_q && !flush_i;
-  assign wr_cmd_o.addr  = {cmd_out_addr_q, 4'b0000};
+  assign wr_cmd_o.addr  = {cmd_addr_q, 4'b0000};
   assign wr_cmd_o.beats = WrBeatsW'(cmd_beats_q);
   assign cmd_fire       = wr_cmd_valid_o && wr_cmd_ready_i;
 
@@ -306,16 +292,15 @@ module eu_cm_wr
   `EU_ASSERT(word_has_room, word_valid_i |-> room_o || flush_i)
   `EU_ASSERT(cmd_after_beats, cmd_fire |-> owed_q == '0)
   `EU_ASSERT(cmd_beats_held, cmd_valid_q |-> 32'(cmd_beats_q) + 32'(owed_q) <= 32'(complete_q))
-  `EU_ASSERT(cmd_size, cmd_valid_q |-> cmd_beats_q inside {[1 : MaxCmdBeats]})
+  `EU_ASSERT(cmd_size, cmd_valid_q |-> cmd_beats_q inside {[1 : CmdBeats]})
   `EU_ASSERT(cmd_in_page,
-             cmd_valid_q |-> 32'(cmd_out_addr_q[11:4]) + 32'(cmd_beats_q) <= PageBytes / BeatBytes)
+             cmd_valid_q |-> 32'(cmd_addr_q[11:4]) + 32'(cmd_beats_q) <= PageBytes / BeatBytes)
   `EU_ASSERT(buffer_bound, 32'(complete_q) + 32'(partial_q) <= BufBeats)
   `EU_ASSERT(beat_has_strobes, wr_beat_valid_o |-> wr_beat_o.strb != '0)
   `EU_ASSERT(fill_ahead_of_commands, fill_rows_q <= cmd_rows_q)
   `EU_COVER(cmd_one_beat, cmd_fire && wr_cmd_o.beats == WrBeatsW'(1))
-  `EU_COVER(cmd_full, cmd_fire && wr_cmd_o.beats == WrBeatsW'(MaxCmdBeats))
-  `EU_COVER(cmd_page_end,
-            form && (page_room < PageRoomW'(MaxCmdBeats)) && (cmd_left_q > RowBeatW'(page_room)))
+  `EU_COVER(cmd_full, cmd_fire && wr_cmd_o.beats == WrBeatsW'(CmdBeats))
+  `EU_COVER(cmd_page_end, form && page_last && (cmd_left_q > RowBeatW'(1)))
   `EU_COVER(buffer_full, (complete_q == CountW'(BufBeats)) && word_valid_i)
   `EU_COVER(beat_stalled, wr_beat_valid_o && !wr_beat_ready_i)
   `EU_COVER(low_half_only, beat_fire && wr_beat_o.strb == {{HalfBytes{1'b0}}, {HalfBytes{1'b1}}})
