@@ -99,22 +99,18 @@ module eu_cm_upd
   end
 
   // ===========================================================================
-  // Stage 3: product, alignment and update base
+  // Stage 3: product and alignment
   // ===========================================================================
 
   // d = E + sh - 58 aligns prod against x. x is shifted up by -d (capped at
-  // 32, past which any x > 0 wins) or prod by d. The base is
-  // m - ceil(m / 2^W), so that m' = base + x * 2^(32-W).
+  // 32, past which any x > 0 wins) or prod by d.
 
   logic signed [        7:0] align;
   logic        [  ProdW-1:0] prod;
   logic        [XShiftW-1:0] x_shift;
   logic        [PShiftW-1:0] prod_shift;
-  logic        [  NormW-1:0] mu_wide;
-  logic        [  NormW-1:0] mu_scaled;
   logic        [  NormW-1:0] low_mask;
   logic                      round_up;
-  logic        [  NormW-1:0] base;
 
   assign prod  = ProdW'(scale_i.mant) * ProdW'(mant2_q);
   assign align = 8'(scale_i.expo) + 8'(shift2_q) - 8'(DBias);
@@ -129,16 +125,14 @@ module eu_cm_upd
     end
   end
 
-  assign mu_wide   = {1'b0, mu2_q};
-  assign mu_scaled = mu_wide >> wlog2_i;
-  assign low_mask  = (NormW'(1) << wlog2_i) - 1'b1;
-  assign round_up  = (mu_wide & low_mask) != '0;
-  assign base      = mu_wide + ~mu_scaled + NormW'(!round_up);
+  assign low_mask = (NormW'(1) << wlog2_i) - 1'b1;
+  assign round_up = ({1'b0, mu2_q} & low_mask) != '0;
 
   logic [  ProdW-1:0] prod3_q;
   logic [XShiftW-1:0] x_shift3_q;
   logic [PShiftW-1:0] prod_shift3_q;
-  logic [  WideW-1:0] base3_q;
+  logic [  WideW-1:0] mu3_q;
+  logic               round_up3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,7 +149,8 @@ module eu_cm_upd
       prod3_q       <= prod;
       x_shift3_q    <= x_shift;
       prod_shift3_q <= prod_shift;
-      base3_q       <= base[WideW-1:0];
+      mu3_q         <= mu2_q;
+      round_up3_q   <= round_up;
     end
   end
 
@@ -165,29 +160,36 @@ module eu_cm_upd
   // Cell: decision and new estimate
   // ===========================================================================
 
+  // m' = m - ceil(m / 2^W) + x * 2^(32-W), which is m + floor((x * 2^32 - m)
+  // / 2^W) because x * 2^32 is a multiple of 2^W. The three terms and the
+  // carry-in of the negation go to one adder.
+
   logic [WideW-1:0] power_up;
   logic [WideW-1:0] power_cmp;
   logic [WideW-1:0] prod_cmp;
+  logic [NormW-1:0] mu_scaled;
+  logic [NormW-1:0] update;
 
-  assign power_up  = {power_i, CmFracW'(0)};
+  assign power_up = {power_i, CmFracW'(0)};
   assign power_cmp = WideW'(power_i) << x_shift3_q;
-  assign prod_cmp  = WideW'(prod3_q) << prod_shift3_q;
-  assign flag_o    = (power_cmp > prod_cmp);
-  assign mu_o      = init_i ? power_up : base3_q + (power_up >> wlog2_i);
+  assign prod_cmp = WideW'(prod3_q) << prod_shift3_q;
+  assign flag_o = (power_cmp > prod_cmp);
+  assign mu_scaled = {1'b0, mu3_q} >> wlog2_i;
+  assign update = {1'b0, mu3_q} + ~mu_scaled + NormW'(power_up >> wlog2_i) + NormW'(!round_up3_q);
+  assign mu_o = init_i ? power_up : update[WideW-1:0];
 
-  assign busy_o    = valid2_q || valid3_q;
+  assign busy_o = valid2_q || valid3_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   logic unused_bits;
-  assign unused_bits = base[NormW-1];
+  assign unused_bits = update[NormW-1];
 
   `EU_ASSERT(take_has_entry, entry_take_i |-> valid3_q)
   `EU_ASSERT(wlog2_range, valid3_q && !init_i |-> 32'(wlog2_i) inside {[CmWlog2Min : CmWlog2Max]})
-  `EU_ASSERT(base_not_above_mu, valid2_q |-> base[WideW-1:0] <= mu2_q)
-  `EU_ASSERT(base_fits, valid2_q |-> !base[NormW-1])
+  `EU_ASSERT(update_fits, entry_take_i && !init_i |-> !update[NormW-1])
   `EU_ASSERT(mantissa_normalized, valid2_q && (shift2_q != '0) |-> mant2_q[MantW-1])
 
 endmodule
