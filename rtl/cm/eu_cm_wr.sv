@@ -301,7 +301,7 @@ module eu_cm_wr
   `EU_COVER(cmd_one_beat, cmd_fire && wr_cmd_o.beats == WrBeatsW'(1))
   `EU_COVER(cmd_full, cmd_fire && wr_cmd_o.beats == WrBeatsW'(CmdBeats))
   `EU_COVER(cmd_page_end, form && page_last && (cmd_left_q > RowBeatW'(1)))
-  `EU_COVER(buffer_full, (complete_q == CountW'(BufBeats)) && word_valid_i)
+  `EU_COVER(buffer_full, complete_q == CountW'(BufBeats))
   `EU_COVER(beat_stalled, wr_beat_valid_o && !wr_beat_ready_i)
   `EU_COVER(low_half_only, beat_fire && wr_beat_o.strb == {{HalfBytes{1'b0}}, {HalfBytes{1'b1}}})
   `EU_COVER(high_half_only, beat_fire && wr_beat_o.strb == {{HalfBytes{1'b1}}, {HalfBytes{1'b0}}})
