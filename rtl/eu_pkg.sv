@@ -499,7 +499,7 @@ package eu_pkg;
 
   // eu_nci's accumulator banks 0 to LoanBanks-1 are lent. Each is a 256 x 32
   // single-port RAM whose read data follows the request by one cycle.
-  localparam int unsigned LoanBanks  = 18;
+  localparam int unsigned LoanBanks  = 26;
   localparam int unsigned LoanRowW   = 8;
   localparam int unsigned LoanWordW  = 32;
   localparam int unsigned BankTable  = 0;   // g even, g odd, position even, position odd
@@ -508,6 +508,11 @@ package eu_pkg;
   localparam int unsigned BankHold   = 14;  // snapshot holds, one per record
   localparam int unsigned AngBanks   = 14;  // banks 0 to 13 belong to eu_ang
   localparam int unsigned HoldBanks  = 4;   // banks 14 to 17 belong to eu_det
+
+  // Banks 18 to 25 are reserved for the clutter-map prefetch queue and are
+  // tied off at the top level until that unit exists.
+  localparam int unsigned BankCm     = 18;
+  localparam int unsigned CmBanks    = 8;
 
   typedef struct packed {
     logic                 req;

@@ -241,11 +241,14 @@ module eu_top
   bank_req_t [HoldBanks-1:0]                hold_req;
   logic      [ AngBanks-1:0][LoanWordW-1:0] ang_bank_rdata;
   logic      [HoldBanks-1:0][LoanWordW-1:0] hold_rdata;
+  logic                                     unused_cm_rdata;
 
   assign loan_req[BankTable+:AngBanks] = ang_bank_req;
   assign loan_req[BankHold+:HoldBanks] = hold_req;
+  assign loan_req[BankCm+:CmBanks]     = '0;
   assign ang_bank_rdata                = loan_rdata[BankTable+:AngBanks];
   assign hold_rdata                    = loan_rdata[BankHold+:HoldBanks];
+  assign unused_cm_rdata               = ^loan_rdata[BankCm+:CmBanks];
 
   // ===========================================================================
   // Job control, registers and ring

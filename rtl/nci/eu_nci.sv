@@ -193,6 +193,7 @@ module eu_nci
   // ===========================================================================
 
   bank_words_t                          bank_rdata;
+  bank_mask_t                           acc_next;
   bank_mask_t                           acc_rd_mask;
   logic        [NciRowW-1:0]            acc_rd_row;
   bank_mask_t                           acc_wr_mask;
@@ -207,12 +208,12 @@ module eu_nci
   bank_mask_t                           stream_mask;
   logic        [NciRowW-1:0]            stream_row;
   logic        [     BinW:0]            flag_bins;
+  bank_mask_t                           sweep_next;
   logic                                 sweep_busy;
   bank_mask_t                           wout_mask;
   group_rows_t                          wout_rows;
   logic                                 wout_busy;
-  bank_mask_t                           acc_banks;
-  bank_mask_t                           sweep_banks;
+  bank_mask_t                           wout_busy_banks;
 
   eu_nci_acc u_acc (
       .clk_i       (clk_i),
@@ -224,6 +225,7 @@ module eu_nci
       .in_i        (in_i),
       .base_i      (take_base),
       .bank_rdata_i(bank_rdata),
+      .next_mask_o (acc_next),
       .rd_mask_o   (acc_rd_mask),
       .rd_row_o    (acc_rd_row),
       .wr_mask_o   (acc_wr_mask),
@@ -234,8 +236,6 @@ module eu_nci
       .busy_o      (acc_busy)
   );
 
-  assign acc_banks = acc_rd_mask | acc_wr_mask;
-
   eu_nci_sweep u_sweep (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -245,8 +245,9 @@ module eu_nci
       .span_i        (span_q),
       .lines_i       (sweep_lines),
       .base_i        (sweep_base_q),
-      .busy_i        (acc_banks),
+      .busy_i        (acc_next),
       .bank_rdata_i  (bank_rdata),
+      .next_mask_o   (sweep_next),
       .cfe_valid_o   (cfe_valid_o),
       .cfe_ready_i   (cfe_ready_i),
       .cfe_o         (cfe_o),
@@ -264,7 +265,7 @@ module eu_nci
       .busy_o        (sweep_busy)
   );
 
-  assign sweep_banks = acc_banks | flag_rd_mask | flag_wr_mask | stream_mask;
+  assign wout_busy_banks = acc_next | sweep_next;
 
   eu_nci_wout u_wout (
       .clk_i          (clk_i),
@@ -279,7 +280,7 @@ module eu_nci
       .stride_i       (cfg_i.pm_row_stride),
       .final_i        (sweep_final),
       .flag_bins_i    (flag_bins),
-      .busy_i         (sweep_banks),
+      .busy_i         (wout_busy_banks),
       .bank_rdata_i   (bank_rdata),
       .rd_mask_o      (wout_mask),
       .rd_row_o       (wout_rows),
@@ -301,7 +302,9 @@ module eu_nci
   // ===========================================================================
 
   // Banks 0 to LoanBanks-1 are lent for the range pass, when every own user
-  // is idle. The borrower then has the whole port.
+  // is idle. The borrower then has the whole port. Every mask, row and data
+  // word below comes from a register of its user, so only this one-hot
+  // selection and the loan mux sit in front of the macro pins.
 
   for (genvar bank = 0; bank < NciBanks; bank++) begin : gen_bank
     localparam int unsigned Half = (bank >> 2) & 1;
@@ -398,8 +401,9 @@ module eu_nci
   // ===========================================================================
 
   // Accumulation has every bank it asks for, in the cycle it asks.
-  `EU_ASSERT(acc_never_waits_on_bank,
-             ((flag_rd_mask | flag_wr_mask | stream_mask | wout_mask) & acc_banks) == '0)
+  `EU_ASSERT(
+      acc_never_waits_on_bank,
+      ((flag_rd_mask | flag_wr_mask | stream_mask | wout_mask) & (acc_rd_mask | acc_wr_mask)) == '0)
   `EU_ASSERT(users_disjoint, ((flag_rd_mask | flag_wr_mask | stream_mask) & wout_mask) == '0)
   `EU_ASSERT(regions_used_bounded, regions_used_q <= regions_q)
   `EU_ASSERT(rows_ready_bounded, rows_ready_q <= regions_used_q)
@@ -415,7 +419,7 @@ module eu_nci
   bank_mask_t own_banks;
   logic       loan_requests;
 
-  assign own_banks = acc_banks | flag_rd_mask | flag_wr_mask | stream_mask | wout_mask;
+  assign own_banks = acc_rd_mask | acc_wr_mask | flag_rd_mask | flag_wr_mask | stream_mask | wout_mask;
 
   always_comb begin
     loan_requests = 1'b0;

@@ -18,6 +18,7 @@ module eu_nci_sweep
     input  logic        [HalfBinW-1:0] base_i,
     input  bank_mask_t                 busy_i,
     input  bank_words_t                bank_rdata_i,
+    output bank_mask_t                 next_mask_o,
     output logic                       cfe_valid_o,
     input  logic                       cfe_ready_i,
     output cfe_in_t                    cfe_o,
@@ -37,10 +38,26 @@ module eu_nci_sweep
 
   // A decision needs the cell's power again, so the sweep reads the word back
   // when the decision arrives instead of holding up to W + latency cells in
-  // flops. Flag writes go first, then flag reads, then the stream.
+  // flops. Flag writes go first, then flag reads, then the stream. Each
+  // request is chosen a cycle ahead against busy_i, the banks of the next
+  // cycle, and goes to the banks from registers, so its data returns two
+  // cycles after the choice.
 
-  localparam int unsigned StreamDepth = 4;
-  localparam int unsigned FlagDepth = 2;
+  localparam int unsigned StreamDepth = 5;
+  localparam int unsigned FlagDepth = 3;
+
+  typedef struct packed {
+    logic [NciBankW-1:0] bank;
+    logic [BinW-1:0]     bin;
+    logic                last;
+  } stream_read_t;
+
+  typedef struct packed {
+    logic [NciBankW-1:0] bank;
+    logic [NciRowW-1:0]  row;
+    logic                flag;
+    logic                last_line;
+  } flag_read_t;
 
   typedef struct packed {
     logic [NciBankW-1:0] bank;
@@ -64,30 +81,32 @@ module eu_nci_sweep
   // Line stream
   // ===========================================================================
 
-  logic                                  stream_active_q;
-  logic      [             TileBinW-1:0] stream_slot_q;
-  logic      [                 BinW-1:0] stream_bin_q;
-  logic      [                LineW-1:0] stream_left_q;
-  logic                                  stream_want;
-  logic                                  stream_go;
-  logic      [             NciBankW-1:0] stream_bank;
-  logic                                  stream_sent_q;
-  logic      [             NciBankW-1:0] stream_sent_bank_q;
-  logic      [                 BinW-1:0] stream_sent_bin_q;
-  logic                                  stream_sent_last_q;
-  cfe_in_t                               stream_cell;
-  logic      [$clog2(StreamDepth+1)-1:0] stream_count;
-  logic                                  stream_push_ready;
-  logic                                  stream_half;
-  logic      [             HalfBinW-1:0] stream_pair;
-  word_loc_t                             stream_loc;
+  logic                                     stream_active_q;
+  logic         [             TileBinW-1:0] stream_slot_q;
+  logic         [                 BinW-1:0] stream_bin_q;
+  logic         [                LineW-1:0] stream_left_q;
+  logic                                     stream_want;
+  logic                                     stream_go;
+  logic         [             NciBankW-1:0] stream_bank;
+  logic         [              NciRowW-1:0] stream_row;
+  logic                                     stream_issued_q;
+  stream_read_t                             stream_issued_read_q;
+  logic                                     stream_sent_q;
+  stream_read_t                             stream_sent_read_q;
+  cfe_in_t                                  stream_cell;
+  logic         [$clog2(StreamDepth+1)-1:0] stream_count;
+  logic                                     stream_push_ready;
+  logic                                     stream_half;
+  logic         [             HalfBinW-1:0] stream_pair;
+  word_loc_t                                stream_loc;
 
-  assign stream_half  = half_of(stream_bin_q, half_mask_i);
-  assign stream_pair  = pair_of(stream_bin_q[HalfBinW-1:0], half_mask_i, base_i);
-  assign stream_loc   = locate(stream_slot_q, stream_half, stream_pair);
-  assign stream_bank  = stream_loc.bank;
-  assign stream_row_o = stream_loc.row;
-  assign stream_want  = stream_active_q && (32'(stream_count) + 32'(stream_sent_q) < StreamDepth);
+  assign stream_half = half_of(stream_bin_q, half_mask_i);
+  assign stream_pair = pair_of(stream_bin_q[HalfBinW-1:0], half_mask_i, base_i);
+  assign stream_loc = locate(stream_slot_q, stream_half, stream_pair);
+  assign stream_bank = stream_loc.bank;
+  assign stream_row = stream_loc.row;
+  assign stream_want = stream_active_q
+                     && (32'(stream_count) + 32'(stream_issued_q) + 32'(stream_sent_q) < StreamDepth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,31 +137,36 @@ module eu_nci_sweep
     end
   end
 
-  // Read in flight, pushed into the output queue next cycle
+  // Reads in flight, at the bank and returning
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stream_sent_q <= 1'b0;
+      stream_issued_q <= 1'b0;
+      stream_sent_q   <= 1'b0;
     end else begin
-      stream_sent_q <= stream_go && !flush_i;
+      stream_issued_q <= stream_go && !flush_i;
+      stream_sent_q   <= stream_issued_q && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (stream_go) begin
-      stream_sent_bank_q <= stream_bank;
-      stream_sent_bin_q  <= stream_bin_q;
-      stream_sent_last_q <= (stream_left_q == LineW'(1));
+      stream_issued_read_q.bank <= stream_bank;
+      stream_issued_read_q.bin  <= stream_bin_q;
+      stream_issued_read_q.last <= (stream_left_q == LineW'(1));
+    end
+    if (stream_issued_q) begin
+      stream_sent_read_q <= stream_issued_read_q;
     end
   end
 
   // Cell, dflag, idx, side, seg_last, line_last
   assign stream_cell = '{
-          bank_rdata_i[stream_sent_bank_q][PowerW-1:0],
+          bank_rdata_i[stream_sent_read_q.bank][PowerW-1:0],
           1'b0,
-          RangeW'(stream_sent_bin_q),
+          RangeW'(stream_sent_read_q.bin),
           SIDE_BOTH,
-          stream_sent_last_q,
-          stream_sent_last_q
+          stream_sent_read_q.last,
+          stream_sent_read_q.last
       };
 
   eu_fifo #(
@@ -172,11 +196,11 @@ module eu_nci_sweep
   logic                                  flag_rd_want;
   logic                                  flag_rd_go;
   logic        [           NciBankW-1:0] flag_rd_bank;
+  logic        [            NciRowW-1:0] flag_rd_row;
+  logic                                  flag_issued_q;
+  flag_read_t                            flag_issued_read_q;
   logic                                  flag_sent_q;
-  logic        [           NciBankW-1:0] flag_sent_bank_q;
-  logic        [            NciRowW-1:0] flag_sent_row_q;
-  logic                                  flag_sent_flag_q;
-  logic                                  flag_sent_last_q;
+  flag_read_t                            flag_sent_read_q;
   flag_write_t                           flag_entry;
   flag_write_t                           flag_head;
   logic                                  flag_head_valid;
@@ -205,12 +229,13 @@ module eu_nci_sweep
   assign flag_rd_pair = pair_of(dec_bin_q[HalfBinW-1:0], half_mask_i, base_i);
   assign flag_rd_loc = locate(dec_slot_q, flag_rd_half, flag_rd_pair);
   assign flag_rd_bank = flag_rd_loc.bank;
-  assign flag_rd_row_o = flag_rd_loc.row;
+  assign flag_rd_row = flag_rd_loc.row;
 
-  // The word read now lands in the write queue next cycle, so the queue must
-  // have room for everything in flight even if no flag write goes.
+  // The word chosen now lands in the write queue two cycles later, so the
+  // queue must have room for everything in flight even if no flag write goes.
   assign flag_rd_want = dec_valid
-                      && (32'(flag_sent_q) + 32'(flag_count) <= (flag_wr_go ? 32'd2 : 32'd1));
+                      && (32'(flag_issued_q) + 32'(flag_sent_q) + 32'(flag_count)
+                          <= (flag_wr_go ? 32'd3 : 32'd2));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,27 +256,32 @@ module eu_nci_sweep
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flag_sent_q <= 1'b0;
+      flag_issued_q <= 1'b0;
+      flag_sent_q   <= 1'b0;
     end else begin
-      flag_sent_q <= flag_rd_go && !flush_i;
+      flag_issued_q <= flag_rd_go && !flush_i;
+      flag_sent_q   <= flag_issued_q && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (flag_rd_go) begin
-      flag_sent_bank_q <= flag_rd_bank;
-      flag_sent_row_q  <= flag_rd_row_o;
-      flag_sent_flag_q <= dec.flag;
-      flag_sent_last_q <= (dec_slot_q == last_slot);
+      flag_issued_read_q.bank      <= flag_rd_bank;
+      flag_issued_read_q.row       <= flag_rd_row;
+      flag_issued_read_q.flag      <= dec.flag;
+      flag_issued_read_q.last_line <= (dec_slot_q == last_slot);
+    end
+    if (flag_issued_q) begin
+      flag_sent_read_q <= flag_issued_read_q;
     end
   end
 
   always_comb begin
-    flag_entry.bank      = flag_sent_bank_q;
-    flag_entry.row       = flag_sent_row_q;
-    flag_entry.flag      = flag_sent_flag_q;
-    flag_entry.last_line = flag_sent_last_q;
-    flag_entry.power     = bank_rdata_i[flag_sent_bank_q][PowerW-1:0];
+    flag_entry.bank      = flag_sent_read_q.bank;
+    flag_entry.row       = flag_sent_read_q.row;
+    flag_entry.flag      = flag_sent_read_q.flag;
+    flag_entry.last_line = flag_sent_read_q.last_line;
+    flag_entry.power     = bank_rdata_i[flag_sent_read_q.bank][PowerW-1:0];
   end
 
   eu_fifo #(
@@ -274,21 +304,70 @@ module eu_nci_sweep
   // Bank requests, by priority
   // ===========================================================================
 
+  bank_mask_t flag_wr_mask;
+  bank_mask_t flag_rd_mask;
+  bank_mask_t stream_mask;
   bank_mask_t busy_flag_wr;
   bank_mask_t busy_flag_rd;
 
-  assign flag_wr_go     = flag_head_valid && ((bank_bit(flag_head.bank) & busy_i) == '0);
-  assign flag_wr_mask_o = flag_wr_go ? bank_bit(flag_head.bank) : '0;
-  assign flag_wr_row_o  = flag_head.row;
-  assign flag_wr_data_o = {flag_head.flag, flag_head.power};
-  assign busy_flag_wr   = busy_i | flag_wr_mask_o;
+  assign flag_wr_go   = flag_head_valid && ((bank_bit(flag_head.bank) & busy_i) == '0);
+  assign flag_wr_mask = flag_wr_go ? bank_bit(flag_head.bank) : '0;
+  assign busy_flag_wr = busy_i | flag_wr_mask;
 
-  assign flag_rd_go     = flag_rd_want && ((bank_bit(flag_rd_bank) & busy_flag_wr) == '0);
-  assign flag_rd_mask_o = flag_rd_go ? bank_bit(flag_rd_bank) : '0;
-  assign busy_flag_rd   = busy_flag_wr | flag_rd_mask_o;
+  assign flag_rd_go   = flag_rd_want && ((bank_bit(flag_rd_bank) & busy_flag_wr) == '0);
+  assign flag_rd_mask = flag_rd_go ? bank_bit(flag_rd_bank) : '0;
+  assign busy_flag_rd = busy_flag_wr | flag_rd_mask;
 
-  assign stream_go      = stream_want && ((bank_bit(stream_bank) & busy_flag_rd) == '0);
-  assign stream_mask_o  = stream_go ? bank_bit(stream_bank) : '0;
+  assign stream_go    = stream_want && ((bank_bit(stream_bank) & busy_flag_rd) == '0);
+  assign stream_mask  = stream_go ? bank_bit(stream_bank) : '0;
+
+  assign next_mask_o  = flag_wr_mask | flag_rd_mask | stream_mask;
+
+  // Request registers
+  bank_mask_t               flag_wr_mask_q;
+  logic       [NciRowW-1:0] flag_wr_row_q;
+  logic       [  WordW-1:0] flag_wr_data_q;
+  bank_mask_t               flag_rd_mask_q;
+  logic       [NciRowW-1:0] flag_rd_row_q;
+  bank_mask_t               stream_mask_q;
+  logic       [NciRowW-1:0] stream_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_wr_mask_q <= '0;
+      flag_rd_mask_q <= '0;
+      stream_mask_q  <= '0;
+    end else if (flush_i) begin
+      flag_wr_mask_q <= '0;
+      flag_rd_mask_q <= '0;
+      stream_mask_q  <= '0;
+    end else begin
+      flag_wr_mask_q <= flag_wr_mask;
+      flag_rd_mask_q <= flag_rd_mask;
+      stream_mask_q  <= stream_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flag_wr_go) begin
+      flag_wr_row_q  <= flag_head.row;
+      flag_wr_data_q <= {flag_head.flag, flag_head.power};
+    end
+    if (flag_rd_go) begin
+      flag_rd_row_q <= flag_rd_row;
+    end
+    if (stream_go) begin
+      stream_row_q <= stream_row;
+    end
+  end
+
+  assign flag_wr_mask_o = flag_wr_mask_q;
+  assign flag_wr_row_o  = flag_wr_row_q;
+  assign flag_wr_data_o = flag_wr_data_q;
+  assign flag_rd_mask_o = flag_rd_mask_q;
+  assign flag_rd_row_o  = flag_rd_row_q;
+  assign stream_mask_o  = stream_mask_q;
+  assign stream_row_o   = stream_row_q;
 
   // ===========================================================================
   // Flags of the last line
@@ -307,8 +386,9 @@ module eu_nci_sweep
   end
 
   assign flag_bins_o = flag_bins_q;
-  assign busy_o      = stream_active_q || stream_sent_q || cfe_valid_o || dec_valid
-                     || flag_sent_q || flag_head_valid;
+  assign busy_o      = stream_active_q || stream_issued_q || stream_sent_q || cfe_valid_o
+                     || dec_valid || flag_issued_q || flag_sent_q || flag_head_valid
+                     || flag_wr_mask_q != '0;
 
   // Checked by assertions only
   logic unused_checks;
@@ -329,10 +409,11 @@ module eu_nci_sweep
   `EU_ASSERT(flag_bins_bounded,
              flag_wr_go && flag_head.last_line |-> flag_bins_q <= {1'b0, bin_mask})
   `EU_ASSERT(stream_slot_bounded, stream_active_q |-> 32'(stream_slot_q) < 32'(lines_i))
-  `EU_ASSERT(flag_write_read_disjoint, (flag_wr_mask_o & flag_rd_mask_o) == '0)
-  `EU_ASSERT(flag_write_stream_disjoint, (flag_wr_mask_o & stream_mask_o) == '0)
-  `EU_ASSERT(flag_read_stream_disjoint, (flag_rd_mask_o & stream_mask_o) == '0)
-  `EU_ASSERT(sweep_avoids_busy_banks,
-             ((flag_wr_mask_o | flag_rd_mask_o | stream_mask_o) & busy_i) == '0)
+  `EU_ASSERT(flag_write_read_disjoint, (flag_wr_mask_q & flag_rd_mask_q) == '0)
+  `EU_ASSERT(flag_write_stream_disjoint, (flag_wr_mask_q & stream_mask_q) == '0)
+  `EU_ASSERT(flag_read_stream_disjoint, (flag_rd_mask_q & stream_mask_q) == '0)
+  `EU_ASSERT(sweep_avoids_busy_banks, (next_mask_o & busy_i) == '0)
+  `EU_ASSERT(stream_request_in_flight, (stream_mask_q != '0) == stream_issued_q)
+  `EU_ASSERT(flag_read_request_in_flight, (flag_rd_mask_q != '0) == flag_issued_q)
 
 endmodule

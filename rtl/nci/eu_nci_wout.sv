@@ -37,9 +37,10 @@ module eu_nci_wout
 
   // A beat carries bin k of four consecutive slots. Those slots differ in
   // slot[1:0], so the four reads always fall in four banks and a beat is read
-  // in one cycle, or retried whole.
+  // in one cycle, or retried whole. The reads are chosen a cycle ahead
+  // against busy_i and go to the banks from registers.
 
-  localparam int unsigned BeatDepth = 2;
+  localparam int unsigned BeatDepth = 3;
   localparam int unsigned CmdDepth = 2;
   localparam int unsigned BeatW = 3;
   localparam int unsigned PosW = BeatW + 3;
@@ -48,6 +49,14 @@ module eu_nci_wout
     logic     final_beat;
     wr_beat_t beat;
   } out_beat_t;
+
+  typedef struct packed {
+    logic                 half;
+    logic [1:0]           pair;
+    logic [BeatElems-1:0] lanes;
+    logic                 last;
+    logic                 final_beat;
+  } beat_read_t;
 
   logic [BinW-1:0] bin_mask;
 
@@ -106,26 +115,27 @@ module eu_nci_wout
   // Lanes of the beat
   // ===========================================================================
 
-  logic       [BeatElems-1:0]               lane_valid;
-  logic       [BeatElems-1:0][TileBinW-1:0] lane_slot;
-  logic                                     bin_half;
-  logic       [ HalfBinW-1:0]               bin_pair;
-  bank_mask_t                               read_mask;
-  logic       [     PosW-1:0]               position;
-  word_loc_t                                lane_loc;
+  logic        [BeatElems-1:0]               lane_valid;
+  logic        [BeatElems-1:0][TileBinW-1:0] lane_slot;
+  logic                                      bin_half;
+  logic        [ HalfBinW-1:0]               bin_pair;
+  bank_mask_t                                read_mask;
+  group_rows_t                               read_rows;
+  logic        [     PosW-1:0]               position;
+  word_loc_t                                 lane_loc;
 
   assign bin_half = half_of(bin_q, half_mask_i);
   assign bin_pair = pair_of(bin_q[HalfBinW-1:0], half_mask_i, base_i);
 
   always_comb begin
     read_mask = '0;
-    rd_row_o  = '0;
+    read_rows = '0;
     for (int lane = 0; lane < BeatElems; lane++) begin
-      position                = {1'b0, beat_q, 2'(lane)} - PosW'(offset_i);
-      lane_valid[lane]        = !position[PosW-1] && (LinesW'(position) < lines_i);
-      lane_slot[lane]         = position[TileBinW-1:0];
-      lane_loc                = locate(lane_slot[lane], bin_half, bin_pair);
-      rd_row_o[position[1:0]] = lane_loc.row;
+      position                 = {1'b0, beat_q, 2'(lane)} - PosW'(offset_i);
+      lane_valid[lane]         = !position[PosW-1] && (LinesW'(position) < lines_i);
+      lane_slot[lane]          = position[TileBinW-1:0];
+      lane_loc                 = locate(lane_slot[lane], bin_half, bin_pair);
+      read_rows[position[1:0]] = lane_loc.row;
       if (lane_valid[lane]) begin
         read_mask |= bank_bit(lane_loc.bank);
       end
@@ -136,46 +146,56 @@ module eu_nci_wout
   // Read issue
   // ===========================================================================
 
-  logic                              beat_fire;
-  logic                              sent_q;
-  logic                              sent_half_q;
-  logic    [                    1:0] sent_pair_q;
-  logic    [          BeatElems-1:0] sent_lanes_q;
-  logic                              sent_last_q;
-  logic                              sent_final_q;
-  logic    [$clog2(BeatDepth+1)-1:0] beat_count;
-  logic                              beat_push_ready;
-  logic                              cmd_push_ready;
-  logic                              read_want;
-  wr_cmd_t                           cmd_entry;
+  logic                                  beat_fire;
+  logic                                  issued_q;
+  beat_read_t                            issued_read_q;
+  logic                                  sent_q;
+  beat_read_t                            sent_read_q;
+  bank_mask_t                            rd_mask_q;
+  group_rows_t                           rd_row_q;
+  logic        [$clog2(BeatDepth+1)-1:0] beat_count;
+  logic                                  beat_push_ready;
+  logic                                  cmd_push_ready;
+  logic                                  read_want;
+  wr_cmd_t                               cmd_entry;
 
   // A beat leaving the queue this cycle frees its entry in time for the read
-  // issued now, so two entries keep the port at full rate.
+  // chosen now, so three entries keep the port at full rate.
   assign read_want = active_q && (flag_bins_i > {1'b0, bin_q})
-                   && (32'(beat_count) + 32'(sent_q) < BeatDepth + 32'(beat_fire))
+                   && (32'(beat_count) + 32'(issued_q) + 32'(sent_q) < BeatDepth + 32'(beat_fire))
                    && (beat_q != '0 || cmd_push_ready);
   assign read_go = read_want && ((read_mask & busy_i) == '0);
-  assign rd_mask_o = read_go ? read_mask : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_q <= 1'b0;
+      rd_mask_q <= '0;
+      issued_q  <= 1'b0;
+      sent_q    <= 1'b0;
     end else begin
-      sent_q <= read_go && !flush_i;
+      rd_mask_q <= (read_go && !flush_i) ? read_mask : '0;
+      issued_q  <= read_go && !flush_i;
+      sent_q    <= issued_q && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read_go) begin
-      sent_half_q  <= bin_half;
-      sent_pair_q  <= bin_pair[1:0];
-      sent_lanes_q <= lane_valid;
-      sent_last_q  <= last_beat;
-      sent_final_q <= final_i && last_beat && last_bin;
+      rd_row_q                 <= read_rows;
+      issued_read_q.half       <= bin_half;
+      issued_read_q.pair       <= bin_pair[1:0];
+      issued_read_q.lanes      <= lane_valid;
+      issued_read_q.last       <= last_beat;
+      issued_read_q.final_beat <= final_i && last_beat && last_bin;
+    end
+    if (issued_q) begin
+      sent_read_q <= issued_read_q;
     end
   end
 
-  assign cmd_entry.addr  = {bin_addr_q[AxiAddrW-1:4], 4'b0000};
+  assign rd_mask_o = rd_mask_q;
+  assign rd_row_o = rd_row_q;
+
+  assign cmd_entry.addr = {bin_addr_q[AxiAddrW-1:4], 4'b0000};
   assign cmd_entry.beats = WrBeatsW'(beats_q);
 
   // ===========================================================================
@@ -189,12 +209,12 @@ module eu_nci_wout
 
   always_comb begin
     beat_entry            = '0;
-    beat_entry.final_beat = sent_final_q;
-    beat_entry.beat.last  = sent_last_q;
+    beat_entry.final_beat = sent_read_q.final_beat;
+    beat_entry.beat.last  = sent_read_q.last;
     for (int lane = 0; lane < BeatElems; lane++) begin
-      if (sent_lanes_q[lane]) begin
+      if (sent_read_q.lanes[lane]) begin
         beat_entry.beat.data[lane*WordW+:WordW] = bank_rdata_i[{
-          2'(lane)-offset_i, sent_half_q, sent_pair_q
+          2'(lane)-offset_i, sent_read_q.half, sent_read_q.pair
         }];
         beat_entry.beat.strb[lane*4+:4] = 4'hF;
       end
@@ -269,7 +289,8 @@ module eu_nci_wout
   assign unused_checks = beat_push_ready;
 
   assign done_o = beat_fire && beat_head.final_beat && !flush_i;
-  assign busy_o = active_q || sent_q || beat_head_valid || (cmd_count != '0) || cmd_open_q;
+  assign busy_o = active_q || issued_q || sent_q || beat_head_valid || (cmd_count != '0)
+                || cmd_open_q;
 
   // ===========================================================================
   // Assertions
@@ -278,8 +299,9 @@ module eu_nci_wout
   `EU_ASSERT_STABLE_HS(cmd_stable, pm_cmd_valid_o, pm_cmd_ready_i || flush_i, pm_cmd_o)
   `EU_ASSERT_STABLE_HS(beat_stable, pm_beat_valid_o, pm_beat_ready_i || flush_i, pm_beat_o)
   `EU_ASSERT(beat_push_has_room, sent_q |-> beat_push_ready)
-  `EU_ASSERT(read_lanes_split, read_go |-> $countones(rd_mask_o) == $countones(lane_valid))
-  `EU_ASSERT(read_avoids_busy_banks, (rd_mask_o & busy_i) == '0)
+  `EU_ASSERT(read_lanes_split, read_go |-> $countones(read_mask) == $countones(lane_valid))
+  `EU_ASSERT(read_avoids_busy_banks, read_go |-> (read_mask & busy_i) == '0)
+  `EU_ASSERT(read_request_in_flight, (rd_mask_q != '0) == issued_q)
   `EU_ASSERT(read_after_flags, read_go |-> flag_bins_i > {1'b0, bin_q})
   `EU_ASSERT(beats_per_bin_bounded, active_q |-> beats_q >= 1 && beats_q <= 5)
   `EU_ASSERT(row_start_when_idle, row_start_i |-> !active_q)
