@@ -113,10 +113,11 @@ the state they use.
 =========  ========  ===============================================
 Client     Unit      Use
 =========  ========  ===============================================
-desc       eu_job    Descriptor fetch, 24 elements, or 36 with
+desc       eu_job    Descriptor fetch, 24 elements, or 44 with
                      DESC_SIZE = 256
 window     eu_fft    Window table, D/2 elements (Doppler pass)
 window     eu_ang    Channel table, 2C elements (range pass, ANG_EN)
+window     eu_cm     In map, D runs of 2R elements (range pass, CM_EN)
 tile       eu_ct     One command per tile row: V bins, D chirps, C channels
 row        eu_pk     One command per power-map row, R elements
 gather     eu_det    Snapshot gather, one element per channel
@@ -350,9 +351,10 @@ eu_det holds the record until its result arrives and writes it as 32 bytes.
 
 The tile accumulator of eu_nci is idle for the whole range pass, so its
 banks 0 to 17 are lent to eu_ang and eu_det while eu_job holds loan high.
-No SRAM is added. The loan starts with the range pass of an ANG_EN job and
-ends once the pass, or its flush, is over and both borrowers are idle.
-eu_nci asserts that it makes no access of its own while the banks are lent.
+No SRAM is added. The loan starts with the range pass of an ANG_EN or
+CM_EN job and ends once the pass, or its flush, is over and every borrower
+is idle. eu_nci asserts that it makes no access of its own while the banks
+are lent.
 The banks are used as below.
 
 =========  =======  ====================================================

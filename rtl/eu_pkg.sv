@@ -228,10 +228,10 @@ package eu_pkg;
   localparam int unsigned StatusBeats   = 2;
 
   // 256-byte descriptors add words from 0x80, fetched with the first 0x80
-  // bytes as one burst of nine beats
+  // bytes as one run of eleven beats
   localparam int unsigned DescBytesLarge = 256;
-  localparam int unsigned DescLargeBeats = 9;
-  localparam int unsigned DescLargeWords = 36;
+  localparam int unsigned DescLargeBeats = 11;
+  localparam int unsigned DescLargeWords = 44;
   localparam int unsigned DescSizeW      = 9;
 
   // descriptor word offsets (in 32-bit words)
@@ -269,7 +269,7 @@ package eu_pkg;
   localparam int unsigned DwCmBaseHi  = 40;
   localparam int unsigned DwCmStride  = 41;
 
-  // Words 24 to 31 (status) are not used, and words 32 to 35 are zero in a
+  // Words 24 to 31 (status) are not used, and words 32 to 43 are zero in a
   // ring of 128-byte descriptors.
   typedef logic [DescLargeWords*32-1:0] desc_raw_t;
 
@@ -335,7 +335,7 @@ package eu_pkg;
     logic [AngElStages-1:0] el_scale;
     logic [AxiAddrW-1:0]   tbl_base;
     logic                  cm_en;
-    logic                  cm_init;
+    logic                  cm_init;    // low without cm_en
     logic [CmWlog2W-1:0]   cm_wlog2;
     logic [1:0]            cm_comb;
     scale_t                cm_scale;
@@ -689,14 +689,15 @@ package eu_pkg;
     c.az_scale          = desc_word(raw, DwAng)[22:16];
     c.el_scale          = desc_word(raw, DwAng)[28:24];
     c.tbl_base          = {desc_word(raw, DwTblBaseHi)[7:0], desc_word(raw, DwTblBase)};
-    c.cm_en             = 1'b0;
-    c.cm_init           = 1'b0;
-    c.cm_wlog2          = '0;
-    c.cm_comb           = '0;
-    c.cm_scale          = '0;
-    c.cm_in_base        = '0;
-    c.cm_out_base       = '0;
-    c.cm_row_stride     = '0;
+    c.cm_en             = w_ctrl[CtrlCmEn];
+    c.cm_init           = w_ctrl[CtrlCmEn] && w_ctrl[CtrlCmInit];
+    c.cm_wlog2          = desc_word(raw, DwCm)[3:0];
+    c.cm_comb           = desc_word(raw, DwCm)[9:8];
+    c.cm_scale.mant     = desc_word(raw, DwCmScale)[15:0];
+    c.cm_scale.expo     = desc_word(raw, DwCmScale)[20:16];
+    c.cm_in_base        = {desc_word(raw, DwCmBaseHi)[7:0], desc_word(raw, DwCmInBase)};
+    c.cm_out_base       = {desc_word(raw, DwCmBaseHi)[15:8], desc_word(raw, DwCmOutBase)};
+    c.cm_row_stride     = desc_word(raw, DwCmStride);
     return c;
   endfunction
 

@@ -202,7 +202,7 @@ static unsigned desc_bytes(const eu_desc_t *d) {
 
 /* Bytes of the descriptor fetch and of one record */
 static unsigned fetch_bytes(const eu_desc_t *d) {
-  return desc_bytes(d) == EU_DESC_SIZE_LARGE ? 144 : 96;
+  return desc_bytes(d) == EU_DESC_SIZE_LARGE ? 176 : 96;
 }
 static unsigned rec_bytes(const eu_desc_t *d) {
   return d->ang_en ? EU_REC_BYTES_ANG : EU_REC_BYTES;

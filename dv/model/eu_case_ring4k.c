@@ -24,7 +24,7 @@ static void ring4k_at(unsigned phase, uint64_t base, unsigned size, unsigned byt
 }
 
 static int ring4k_straddles(unsigned phase, unsigned n) {
-  unsigned fetch = S.ring[phase].desc_bytes == EU_DESC_SIZE_LARGE ? 144 : 96;
+  unsigned fetch = S.ring[phase].desc_bytes == EU_DESC_SIZE_LARGE ? 176 : 96;
   return (slot_addr(phase, n) & 0xFFFu) + fetch > 4096;
 }
 
@@ -100,7 +100,7 @@ static unsigned ring4k_add_filler(unsigned phase, const eu_desc_t *t, unsigned k
 
 /* Slots 0, 16, 32, 48 and 64 of a 256-byte ring start 128 bytes below a 4-KB
  * boundary, slot 64 below a 4-GB one. Their fetch splits after eight beats,
- * and the ninth holds the angle words. RING_BASE is 128-byte aligned, so no
+ * and the last three hold the angle and clutter-map words. RING_BASE is 128-byte aligned, so no
  * other split is possible. The ring runs 67 descriptors and wraps. A 128-byte
  * ring at the same page offset follows, whose fetch ends at the boundary. */
 static void case_ang_ring_4k(void) {

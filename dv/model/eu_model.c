@@ -731,7 +731,7 @@ void eu_model_job(eu_mem_t *mem, uint64_t desc_addr, unsigned pass_mask, eu_job_
 void eu_model_job_size(eu_mem_t *mem, uint64_t desc_addr, unsigned desc_size, unsigned pass_mask,
                        eu_job_res_t *res, eu_access_fn fn, void *arg) {
   job_ctx_t ctx   = {mem, fn, arg};
-  unsigned  beats = desc_size == EU_DESC_SIZE_LARGE ? 9 : 6;
+  unsigned  beats = desc_size == EU_DESC_SIZE_LARGE ? 11 : 6;
   eu_desc_t desc;
 
   memset(res, 0, sizeof(*res));

@@ -437,7 +437,7 @@ static void test_ang_desc(void) {
   t.pass = 0;
   CHECK(eu_desc_validate(&t) == 1, "rule 1 must come before rule 15");
 
-  /* the fetch is six beats, or nine with 256-byte descriptors */
+  /* the fetch is six beats, or eleven with 256-byte descriptors */
   eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
   for (unsigned size = EU_DESC_SIZE_SMALL; size <= EU_DESC_SIZE_LARGE; size *= 2) {
     eu_desc_t     f = d;
@@ -448,7 +448,7 @@ static void test_ang_desc(void) {
     eu_desc_encode(&f, w);
     for (unsigned i = 0; i < (size == EU_DESC_SIZE_LARGE ? 36u : 24u); i++) eu_mem_wr32(mem, 0x4000 + 4 * i, w[i]);
     eu_model_job_size(mem, 0x4000, size, EU_PASS_BOTH, &res, count_fetch, beats);
-    CHECK(beats[0] == (size == EU_DESC_SIZE_LARGE ? 9u : 6u) && beats[1] == 0 && res.rule == 1,
+    CHECK(beats[0] == (size == EU_DESC_SIZE_LARGE ? 11u : 6u) && beats[1] == 0 && res.rule == 1,
           "%u-byte fetch: %u beats, other accesses %u, rule %u", size, beats[0], beats[1], res.rule);
   }
   eu_mem_free(mem);
@@ -846,7 +846,7 @@ static void test_ang_job(void) {
     eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res, trace_job, &tr);
     eu_model_cpl(mem, 0x1000, EU_CODE_OK, &res, 0, 0);
     CHECK(res.rule == 0 && res.records > 5, "angle job: rule %u, %u records", res.rule, res.records);
-    CHECK(tr.fetch == 9 && tr.tbl == 24 && tr.pm == 32 * 40 && tr.gather == 12 * res.records &&
+    CHECK(tr.fetch == 11 && tr.tbl == 24 && tr.pm == 32 * 40 && tr.gather == 12 * res.records &&
               tr.snap == (snap ? 12 * res.records : 0) && tr.rec == res.records && tr.rec_len == 32 &&
               tr.other == 0 && tr.order_bad == 0,
           "angle job accesses: fetch %u table %u map %u gather %u snapshot %u records %u of %u bytes, "

@@ -8,7 +8,7 @@
   // Fetch rule
   // ===========================================================================
 
-  // A descriptor fetch is one run of 144 bytes (DESC_SIZE 256) or 96 bytes,
+  // A descriptor fetch is one run of 176 bytes (DESC_SIZE 256) or 96 bytes,
   // issued as one burst and split in two only where it crosses a 4-KB
   // boundary. The fault of one read burst of the run, or "" when it follows
   // the rule, given the bytes of the run already issued.
@@ -36,18 +36,21 @@
   endfunction
 
   // The rule must catch a single burst across the boundary, a split that is
-  // not needed, and a second burst whose address did not carry
+  // not needed, a second burst whose address did not carry, and a run that
+  // ends after 144 bytes
   function automatic int unsigned fetch_rule_faults();
     int unsigned faults = 0;
-    faults += (fetch_fault(64'h12_3456_7F80, 144, 0, 64'h12_3456_7F80, 9) == "");
-    faults += !crosses_4k(64'h12_3456_7F80, 9);
-    faults += (fetch_fault(64'h12_3456_7F80, 144, 0, 64'h12_3456_7F80, 8) != "");
-    faults += (fetch_fault(64'h12_3456_7F80, 144, 128, 64'h12_3456_8000, 1) != "");
-    faults += (fetch_fault(64'h12_3456_7F80, 144, 128, 64'h12_3456_7000, 1) == "");
-    faults += (fetch_fault(64'h12_FFFF_FF80, 144, 128, 64'h13_0000_0000, 1) != "");
-    faults += (fetch_fault(64'h12_FFFF_FF80, 144, 128, 64'h12_0000_0000, 1) == "");
-    faults += (fetch_fault(64'h12_3456_7E80, 144, 0, 64'h12_3456_7E80, 9) != "");
-    faults += (fetch_fault(64'h12_3456_7E80, 144, 0, 64'h12_3456_7E80, 4) == "");
+    faults += (fetch_fault(64'h12_3456_7F80, 176, 0, 64'h12_3456_7F80, 11) == "");
+    faults += !crosses_4k(64'h12_3456_7F80, 11);
+    faults += (fetch_fault(64'h12_3456_7F80, 176, 0, 64'h12_3456_7F80, 8) != "");
+    faults += (fetch_fault(64'h12_3456_7F80, 176, 128, 64'h12_3456_8000, 3) != "");
+    faults += (fetch_fault(64'h12_3456_7F80, 176, 128, 64'h12_3456_8000, 1) == "");
+    faults += (fetch_fault(64'h12_3456_7F80, 176, 128, 64'h12_3456_7000, 3) == "");
+    faults += (fetch_fault(64'h12_FFFF_FF80, 176, 128, 64'h13_0000_0000, 3) != "");
+    faults += (fetch_fault(64'h12_FFFF_FF80, 176, 128, 64'h12_0000_0000, 3) == "");
+    faults += (fetch_fault(64'h12_3456_7E80, 176, 0, 64'h12_3456_7E80, 11) != "");
+    faults += (fetch_fault(64'h12_3456_7E80, 176, 0, 64'h12_3456_7E80, 9) == "");
+    faults += (fetch_fault(64'h12_3456_7E80, 176, 0, 64'h12_3456_7E80, 4) == "");
     faults += (fetch_fault(64'h12_3456_7F80, 96, 0, 64'h12_3456_7F80, 6) != "");
     faults += (fetch_fault(64'h12_3456_7F80, 96, 0, 64'h12_3456_7FC0, 6) == "");
     faults += crosses_4k(64'h12_3456_7F00, 16);
@@ -79,7 +82,7 @@
         automatic int unsigned beats = int'(arlen) + 1;
         automatic int unsigned index = ring4k_runs % ring4k_slots;
         automatic longint unsigned slot = ring4k_base + longint'(ring4k_desc) * longint'(index);
-        automatic int unsigned run = (ring4k_desc == 256) ? 144 : 96;
+        automatic int unsigned run = (ring4k_desc == 256) ? 176 : 96;
         if (crosses_4k(addr, beats))
           fail($sformatf("read burst at %010h of %0d beats crosses 4 KB", addr, beats));
         if (ring4k_issued != 0 ||

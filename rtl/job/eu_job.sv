@@ -84,6 +84,8 @@ module eu_job
   localparam int unsigned DescBits = DescCfgWords * 32;
   localparam int unsigned StatusBits = (DwAng - DescCfgWords) * 32;
   localparam int unsigned AngBeat = DwAng / BeatElems;
+  localparam int unsigned CmBeat = DwCm / BeatElems;
+  localparam int unsigned CmBeats = DescLargeBeats - CmBeat;
   localparam int unsigned FetchBeatW = $clog2(DescLargeBeats + 1);
   localparam int unsigned GridCellsW = AngRowsW + (1 << AngALog2W) - 1;
   localparam int unsigned ElSizeW = (1 << AngELog2W) + 1;
@@ -238,10 +240,12 @@ module eu_job
     end
   end
 
-  // Beats 6 and 7 of a nine-beat fetch hold status words and are not kept
-  logic [DescBits-1:0] desc_q;
-  logic [AxiDataW-1:0] desc_ang_q;
-  logic [AxiDataW-1:0] desc_ang;
+  // Beats 6 and 7 of an eleven-beat fetch hold status words and are not kept
+  logic [        DescBits-1:0] desc_q;
+  logic [        AxiDataW-1:0] desc_ang_q;
+  logic [CmBeats*AxiDataW-1:0] desc_cm_q;
+  logic [        AxiDataW-1:0] desc_ang;
+  logic [CmBeats*AxiDataW-1:0] desc_cm;
 
   always_ff @(posedge clk_i) begin
     for (int beat = 0; beat < DescCfgBeats; beat++) begin
@@ -252,11 +256,17 @@ module eu_job
     if (desc_data_valid_i && (fetch_beat_q == FetchBeatW'(AngBeat))) begin
       desc_ang_q <= desc_data_i.data;
     end
+    for (int beat = 0; beat < CmBeats; beat++) begin
+      if (desc_data_valid_i && (fetch_beat_q == FetchBeatW'(CmBeat + beat))) begin
+        desc_cm_q[beat*AxiDataW+:AxiDataW] <= desc_data_i.data;
+      end
+    end
   end
 
-  // A 128-byte ring reads words 32 to 35 as zero
+  // A 128-byte ring reads words 32 to 43 as zero
   assign desc_ang = desc_large ? desc_ang_q : '0;
-  assign cfg_o    = decode_desc({desc_ang, StatusBits'(0), desc_q});
+  assign desc_cm  = desc_large ? desc_cm_q : '0;
+  assign cfg_o    = decode_desc({desc_cm, desc_ang, StatusBits'(0), desc_q});
 
   // ===========================================================================
   // Validation
@@ -301,6 +311,9 @@ module eu_job
   logic                report_ok;
   logic                ang_grid_ok;
   logic                ang_aligned;
+  logic                cm_params_ok;
+  logic                cm_aligned;
+  logic                cm_stride_ok;
 
   assign doppler_sel = cfg_o.pass[0];
   assign range_sel = cfg_o.pass[1];
@@ -335,6 +348,14 @@ module eu_job
                     && ((cfg_o.e_log2 == '0) || (el_size >= ElSizeW'(cfg_o.rows)));
   assign ang_aligned = (cfg_o.tbl_base[3:0] == '0);
 
+  // Clutter map: W, CM_COMB, 16-byte map geometry, a row of 8 bytes per bin
+  assign cm_params_ok = (cfg_o.cm_wlog2 >= CmWlog2W'(CmWlog2Min))
+                     && (cfg_o.cm_wlog2 <= CmWlog2W'(CmWlog2Max))
+                     && (cfg_o.cm_comb <= 2'(CM_COMB_ALONE));
+  assign cm_aligned = (cfg_o.cm_in_base[3:0] == '0) && (cfg_o.cm_out_base[3:0] == '0)
+                   && (cfg_o.cm_row_stride[3:0] == '0);
+  assign cm_stride_ok = (cfg_o.cm_row_stride >= StrideW'({cfg_o.range_count, 3'b000}));
+
   // Per-pass parameter checks
   logic      dop_params_ok;
   logic      dop_window_ok;
@@ -362,8 +383,9 @@ module eu_job
 
   // Reserved descriptor bits, the lane mask and the scales are not checked here
   logic unused_desc;
-  assign unused_desc = ^{desc_q, desc_data_i.mask, desc_rsv_valid_i, desc_rsv_i, dcfar.scale, dcfar.edge_scale,
-                         dcfar.edge_rank, rcfar.scale, rcfar.edge_scale};
+  assign unused_desc = ^{desc_q, desc_cm_q, desc_data_i.mask, desc_rsv_valid_i, desc_rsv_i,
+                         dcfar.scale, dcfar.edge_scale, dcfar.edge_rank, rcfar.scale,
+                         rcfar.edge_scale, cfg_o.cm_scale};
 
   // First failing rule, in the order of the specification
   always_comb begin
@@ -401,6 +423,16 @@ module eu_job
       rule = RULE_ANG_GRID;
     end else if (cfg_o.ang_en && !ang_aligned) begin
       rule = RULE_ANG_ALIGN;
+    end else if (cfg_o.cm_en && !desc_large) begin
+      rule = RULE_CM_SIZE;
+    end else if (cfg_o.cm_en && !range_sel) begin
+      rule = RULE_CM_PASS;
+    end else if (cfg_o.cm_en && !cm_params_ok) begin
+      rule = RULE_CM_PARAM;
+    end else if (cfg_o.cm_en && !cm_aligned) begin
+      rule = RULE_CM_ALIGN;
+    end else if (cfg_o.cm_en && !cm_stride_ok) begin
+      rule = RULE_CM_STRIDE;
     end else begin
       rule = RULE_NONE;
     end
@@ -643,13 +675,13 @@ module eu_job
       range_pass_q <= in_range;
       flush_q <= (state_d == StFlush);
       flush_first_q <= (state_q != StFlush) && (state_d == StFlush);
-      loan_q <= in_range && cfg_o.ang_en;
+      loan_q <= in_range && (cfg_o.ang_en || cfg_o.cm_en);
       ang_start_q <= (state_q != StRange) && (state_d == StRange) && cfg_o.ang_en;
     end
   end
 
-  // The range pass, and with ANG_EN the loan, lasts through a flush that
-  // starts in it, until every unit is idle
+  // The range pass, and with ANG_EN or CM_EN the loan, lasts through a flush
+  // that starts in it, until every unit is idle
   assign in_range = (state_d inside {StRange, StRangeDrain})
                  || ((state_d == StFlush) && range_pass_q);
 
@@ -768,7 +800,7 @@ module eu_job
   `EU_ASSERT(a_one_pulse, $onehot0({job_start_o, win_start_o, dop_start_o, rng_start_o}))
 
   // Loan of the accumulator banks
-  `EU_ASSERT(a_loan_in_range, loan_o |-> range_pass_o && cfg_o.ang_en)
+  `EU_ASSERT(a_loan_in_range, loan_o |-> range_pass_o && (cfg_o.ang_en || cfg_o.cm_en))
   `EU_ASSERT(a_ang_start_in_loan, ang_start_o |-> rng_start_o && loan_o)
   `EU_ASSERT(a_ang_busy_in_loan, ang_busy_i |-> loan_o)
   `EU_ASSERT(a_loan_ends_idle, $fell(loan_o) |-> !ang_busy_i && $past(!ang_busy_i))

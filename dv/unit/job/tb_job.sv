@@ -10,8 +10,11 @@ module tb_job;
   localparam int unsigned MinJobs = 500;
   localparam int unsigned TimeoutCyc = 20000;
   localparam int unsigned CfgWords = 24;
-  localparam int unsigned DescWords = 36;
+  localparam int unsigned DescWords = 44;
+  localparam int unsigned FetchBeats = DescWords / 4;
   localparam int unsigned AngWord = 32;
+  localparam int unsigned CmWord = 36;
+  localparam int unsigned Rules = 22;
 
   typedef logic [31:0] desc_words_t[DescWords];
 
@@ -232,7 +235,14 @@ module tb_job;
     return 1;
   endfunction
 
-  // Words 32 to 35 read as zero with 128-byte descriptors
+  // Rule 20 on the CM word
+  function automatic bit ref_cm_ok(logic [31:0] word);
+    int wlog2 = int'(word[3:0]);
+    int comb = int'(word[9:8]);
+    return wlog2 >= 1 && wlog2 <= 8 && comb <= 2;
+  endfunction
+
+  // Words 32 to 43 read as zero with 128-byte descriptors
   function automatic int ref_rule(desc_words_t w, bit desc256);
     int pass = int'(w[0][1:0]);
     int fft_log2 = int'(w[0][11:8]);
@@ -266,6 +276,14 @@ module tb_job;
       if (pass < 2) return 15;
       if (!ref_grid_ok(w[AngWord])) return 16;
       if ((w[AngWord+1] % 16) != 0) return 17;
+    end
+    if (w[0][25]) begin
+      if (!desc256) return 18;
+      if (pass < 2) return 19;
+      if (!ref_cm_ok(w[CmWord])) return 20;
+      if ((w[CmWord+2] % 16) != 0 || (w[CmWord+3] % 16) != 0 || (w[CmWord+5] % 16) != 0)
+        return 21;
+      if (longint'(w[CmWord+5]) < 8 * longint'(rc)) return 22;
     end
     return 0;
   endfunction
@@ -314,7 +332,8 @@ module tb_job;
     for (int i = 0; i < DescWords; i++) w[i] = $urandom;
     w[0] = 32'(pass) | (32'(chance(50)) << 2) | (32'(chance(50)) << 3) | (32'(chance(50)) << 4) |
       (32'(chance(50)) << 5) | (32'(urand(0, 3)) << 6) | (32'(fft_log2) << 8) |
-      (32'(urand(0, 31)) << 16) | (32'(chance(30)) << 24);
+      (32'(urand(0, 31)) << 16) | (32'(chance(30)) << 24) | (32'(chance(25)) << 25) |
+      (32'(chance(30)) << 26);
 
     // A legal angle grid, with E = 1 or E at least ROWS
     a_log2 = urand(3, 7);
@@ -331,6 +350,13 @@ module tb_job;
     w[2] = 32'(rs) | (32'(rc) << 16);
     w[3] = 32'(ps) | (32'(pc) << 16);
     w[4] = $urandom & 32'hF_FFFF;
+
+    // Legal clutter-map words, with the row stride at or just above 8R
+    w[CmWord] = ($urandom & 32'hFFFF_FCF0) | 32'(urand(1, 8)) | (32'(urand(0, 2)) << 8);
+    w[CmWord+2] &= ~32'hF;
+    w[CmWord+3] &= ~32'hF;
+    w[CmWord+5] = chance(30) ? 32'((8 * rc + 15) / 16 * 16 + 16 * urand(0, 3))
+                             : ($urandom | 32'h0000_2000) & ~32'hF;
     w[5] = gen_cfar(1 << fft_log2, p);
     w[7] = gen_cfar((pass >= 2) ? rc : 1024, p);
     n = 1 << w[7][13:12];
@@ -344,7 +370,7 @@ module tb_job;
 
     // Break one field, at random
     if (chance(40)) begin
-      int field = urand(0, 20);
+      int field = urand(0, 26);
       unique case (field)
         0:       w[0][1:0] = 2'd0;
         1:       w[0][11:8] = 4'(urand(0, 15));
@@ -376,6 +402,12 @@ module tb_job;
         18:      w[AngWord][14:0] = 15'($urandom);
         19:      w[AngWord+1][3:0] = 4'(urand(1, 15));
         20:      w[AngWord][8:4] = 5'(chance(50) ? 0 : urand(17, 31));
+        21:      w[0][25] = 1'b1;
+        22:      w[CmWord][3:0] = chance(50) ? 4'd0 : 4'(urand(9, 15));
+        23:      w[CmWord][9:8] = 2'd3;
+        24:      w[CmWord+urand(2, 3)][urand(0, 3)] = 1'b1;
+        25:      w[CmWord+5][urand(0, 3)] = 1'b1;
+        26:      w[CmWord+5] = 32'(8 * int'(w[2][26:16]) - 16 * urand(1, 8)) & ~32'hF;
         default: for (int i = 0; i < DescWords; i++) w[i] = $urandom;
       endcase
     end
@@ -464,11 +496,13 @@ module tb_job;
   int                 jobs_config;
   int                 jobs_aborted;
   int                 jobs_axi;
-  int                 rule_hits        [18];
+  int                 rule_hits        [Rules+1];
   logic        [31:0] last_cpl         [8];
   bit                 d_large;
   bit                 d_ang;
+  bit                 d_cm;
   int                 jobs_ang;
+  int                 jobs_cm;
   int                 ang_starts;
 
   function automatic int expected_code();
@@ -687,13 +721,14 @@ module tb_job;
           check(desc_cmd.addr == d_addr, $sformatf(
                 "fetch address 0x%010h, expected 0x%010h", desc_cmd.addr, d_addr));
           check(
-            desc_cmd.run_elems == (d_large ? 36 : 24) && desc_cmd.runs1 == 1 && desc_cmd.runs2 == 1
+            32'(desc_cmd.run_elems) == (d_large ? DescWords : CfgWords) && desc_cmd.runs1 == 1
+                && desc_cmd.runs2 == 1
                 && !desc_cmd.gather,
             "fetch command shape");
           f_addr      = desc_cmd.addr;
           f_delay     = urand(0, 6);
           f_inject    = !k_quiet && chance(8);
-          f_fail_beat = urand(0, d_large ? 8 : 5);
+          f_fail_beat = urand(0, d_large ? FetchBeats - 1 : 5);
           f_state     = 1;
           for (int i = 0; i < DescWords; i++) begin
             d_words[i] = (i < CfgWords || d_large) ? mem_read(f_addr + 40'(4 * i)) : 32'h0;
@@ -703,7 +738,7 @@ module tb_job;
       1: begin
         if (f_delay == 0) begin
           desc_rsv_valid = 1;
-          desc_rsv.elems = d_large ? 7'd36 : 7'd24;
+          desc_rsv.elems = d_large ? 7'(DescWords) : 7'(CfgWords);
           f_state        = 2;
         end else begin
           f_delay--;
@@ -727,10 +762,10 @@ module tb_job;
             d_words[4*f_beat+3], d_words[4*f_beat+2], d_words[4*f_beat+1], d_words[4*f_beat]
           };
           desc_data.mask = 4'hF;
-          desc_data.last = (f_beat == (d_large ? 8 : 5));
+          desc_data.last = (f_beat == (d_large ? FetchBeats - 1 : 5));
           desc_data.err = f_inject && (f_beat >= f_fail_beat);
           f_beat++;
-          if (f_beat == (d_large ? 9 : 6)) begin
+          if (f_beat == (d_large ? FetchBeats : 6)) begin
             f_state   = 0;
             d_fetched = 1;
             d_rule    = f_inject ? 0 : ref_rule(d_words, d_large);
@@ -795,6 +830,7 @@ module tb_job;
           if (code == 2) jobs_config++;
           if (code == 2) rule_hits[d_rule]++;
           if (d_job_ran && d_ang) jobs_ang++;
+          if (d_job_ran && d_cm) jobs_cm++;
           if (code == 3) jobs_axi++;
           if (code == 4) jobs_aborted++;
           d_active = 0;
@@ -860,8 +896,18 @@ module tb_job;
             && cfg.az_scale == d_words[AngWord][22:16] && cfg.el_scale == d_words[AngWord][28:24]
             && cfg.tbl_base == {d_words[AngWord+2][7:0], d_words[AngWord+1]},
         "shadow angle configuration");
+      check(
+        cfg.cm_en == d_words[0][25] && cfg.cm_init == (d_words[0][25] && d_words[0][26])
+            && cfg.cm_wlog2 == d_words[CmWord][3:0] && cfg.cm_comb == d_words[CmWord][9:8]
+            && cfg.cm_scale.mant == d_words[CmWord+1][15:0]
+            && cfg.cm_scale.expo == d_words[CmWord+1][20:16]
+            && cfg.cm_in_base == {d_words[CmWord+4][7:0], d_words[CmWord+2]}
+            && cfg.cm_out_base == {d_words[CmWord+4][15:8], d_words[CmWord+3]}
+            && cfg.cm_row_stride == d_words[CmWord+5],
+        "shadow clutter-map configuration");
       d_job_ran   = 1;
       d_ang       = d_words[0][24];
+      d_cm        = d_words[0][25];
       u_doppler   = d_words[0][0];
       u_range     = d_words[0][1];
       fft_sat     = $urandom;
@@ -896,9 +942,9 @@ module tb_job;
     check(range_pass == (d_rng_started && d_active && !d_cpl_issued), "range_pass level");
 
     // The angle unit starts with the range pass of an ANG_EN job and holds
-    // the loan until it is idle
+    // the loan until it is idle. CM_EN jobs hold the loan for the range pass.
     check(ang_start == (rng_start && d_ang), "ang_start pulse");
-    check(loan == (d_ang && d_rng_started && d_active && !d_cpl_issued), "loan level");
+    check(loan == ((d_ang || d_cm) && d_rng_started && d_active && !d_cpl_issued), "loan level");
     if (ang_start) begin
       u_in_ang    = 1;
       u_ang_timer = urand(k_ang_lo, k_ang_hi);
@@ -1036,6 +1082,7 @@ module tb_job;
         d_dop_done       = 0;
         d_rng_started    = 0;
         d_ang            = 0;
+        d_cm             = 0;
         d_start_cycle    = cycle;
       end
       if (cpl_cmd_valid && !d_cpl_issued) begin
@@ -1212,6 +1259,7 @@ module tb_job;
     do w = gen_desc(); while (w[0][1:0] != 2'd3 || ref_rule(w, 1'b1) != 0 || w[0][24]);
     w[0][1:0]       = pass;
     w[0][24]        = ang;
+    w[0][25]        = 1'b0;
     w[AngWord]      = ang_word;
     w[AngWord+1]    = tbl_base[31:0];
     w[AngWord+2]    = {$urandom} & 32'hFFFF_FF00 | 32'(tbl_base[39:32]);
@@ -1345,6 +1393,119 @@ module tb_job;
     k_ang_hi = 400;
   endtask
 
+  // ===========================================================================
+  // Directed clutter-map descriptors
+  // ===========================================================================
+
+  localparam logic [31:0] CmOk = 32'h0000_0103;  // W = 3, OR
+
+  typedef struct {
+    bit          desc256;
+    int          pass;
+    bit          init;
+    logic [31:0] cm_word;
+    logic [39:0] in_base;
+    logic [39:0] out_base;
+    int          stride_over;
+    int          rule;
+  } cm_case_t;
+
+  function automatic cm_case_t cm_case(bit desc256, int pass, bit init, logic [31:0] cm_word,
+                                       logic [39:0] in_base, logic [39:0] out_base,
+                                       int stride_over, int rule);
+    cm_case_t c;
+    c.desc256     = desc256;
+    c.pass        = pass;
+    c.init        = init;
+    c.cm_word     = cm_word;
+    c.in_base     = in_base;
+    c.out_base    = out_base;
+    c.stride_over = stride_over;
+    c.rule        = rule;
+    return c;
+  endfunction
+
+  // A legal job with an even R, so that a stride of exactly 8R is aligned,
+  // then the clutter-map words set. The row stride is 8R + stride_over.
+  function automatic desc_words_t cm_desc(cm_case_t c);
+    desc_words_t w;
+    int          range_count;
+    do w = legal_desc(2'(c.pass), 1'b0, AngOk, 40'h10); while (w[2][16]);
+    range_count  = int'(w[2][26:16]);
+    w[0][25]     = 1'b1;
+    w[0][26]     = c.init;
+    w[CmWord]    = c.cm_word;
+    w[CmWord+1]  = $urandom;
+    w[CmWord+2]  = c.in_base[31:0];
+    w[CmWord+3]  = c.out_base[31:0];
+    w[CmWord+4]  = ($urandom & 32'hFFFF_0000) | {16'h0, c.out_base[39:32], c.in_base[39:32]};
+    w[CmWord+5]  = 32'(8 * range_count + c.stride_over);
+    w[CmWord+6]  = $urandom;
+    w[CmWord+7]  = $urandom;
+    return w;
+  endfunction
+
+  task automatic cm_tests();
+    cm_case_t    cases[$];
+    desc_words_t w;
+    logic [31:0] cpl          [8];
+
+    k_quiet  = 1;
+    k_ang_lo = 0;
+    k_ang_hi = 0;
+    setup_ring();
+
+    // Rules 18 to 22 in order, with the limits of each on both sides
+    cases.push_back(cm_case(1, 2, 0, CmOk, 40'hAB_1234_5670, 40'hCD_8765_4320, 0, 0));
+    cases.push_back(cm_case(1, 3, 1, 32'h0000_0201, 40'h10, 40'h10, 16, 0));
+    cases.push_back(cm_case(1, 2, 0, 32'hFFFF_FC08, 40'hFF_FFFF_FFF0, 40'h0, 4096, 0));
+    cases.push_back(cm_case(0, 2, 0, CmOk, 40'h10, 40'h20, 0, 18));
+    cases.push_back(cm_case(0, 1, 1, 32'h0, 40'h4, 40'h8, -16, 18));
+    cases.push_back(cm_case(1, 1, 0, CmOk, 40'h10, 40'h20, 0, 19));
+    cases.push_back(cm_case(1, 1, 0, 32'h0000_0300, 40'h4, 40'h8, -16, 19));
+    cases.push_back(cm_case(1, 2, 0, 32'h0000_0100, 40'h10, 40'h20, 0, 20));  // W = 0
+    cases.push_back(cm_case(1, 2, 0, 32'h0000_0009, 40'h10, 40'h20, 0, 20));  // W = 9
+    cases.push_back(cm_case(1, 3, 1, 32'h0000_000F, 40'h10, 40'h20, 0, 20));  // W = 15
+    cases.push_back(cm_case(1, 2, 0, 32'h0000_0301, 40'h10, 40'h20, 0, 20));  // COMB = 3
+    cases.push_back(cm_case(1, 2, 0, 32'h0000_0300, 40'h4, 40'h8, -16, 20));
+    cases.push_back(cm_case(1, 2, 0, CmOk, 40'h08, 40'h20, 0, 21));
+    cases.push_back(cm_case(1, 2, 0, CmOk, 40'h10, 40'h2F_0000_0004, 0, 21));
+    cases.push_back(cm_case(1, 2, 0, CmOk, 40'h10, 40'h20, 8, 21));
+    cases.push_back(cm_case(1, 2, 0, CmOk, 40'h10, 40'h20, -8, 21));
+    cases.push_back(cm_case(1, 2, 0, CmOk, 40'h10, 40'h20, -16, 22));
+    cases.push_back(cm_case(1, 3, 1, CmOk, 40'h10, 40'h10, -16, 22));
+
+    foreach (cases[i]) begin
+      w = cm_desc(cases[i]);
+      run_directed(w, cases[i].desc256, cpl);
+      expect_cpl(cpl, (cases[i].rule == 0) ? 1 : 2, cases[i].rule, $sformatf("clutter-map case %0d", i));
+      check((cases[i].rule == 0) == (loan_cycles > 0), $sformatf(
+            "clutter-map case %0d: loan held %0d cycles", i, loan_cycles));
+    end
+
+    // A row stride of 0, and rule 17 before rule 18
+    w = cm_desc(cm_case(1, 2, 0, CmOk, 40'h10, 40'h20, 0, 22));
+    w[CmWord+5] = 32'h0;
+    run_directed(w, 1'b1, cpl);
+    expect_cpl(cpl, 2, 22, "row stride of 0");
+    w = cm_desc(cm_case(0, 2, 0, 32'h0, 40'h4, 40'h8, -16, 17));
+    w[0][24] = 1'b1;
+    w[AngWord+1] = 32'h8;
+    run_directed(w, 1'b1, cpl);
+    expect_cpl(cpl, 2, 17, "angle table alignment before the clutter-map rules");
+
+    // Without CM_EN, CM_INIT and the CM words are ignored and nothing is lent
+    w = cm_desc(cm_case(1, 3, 1, 32'hFFFF_FFFF, 40'h4, 40'h8, -4000, 0));
+    w[0][25] = 1'b0;
+    run_directed(w, 1'b1, cpl);
+    expect_cpl(cpl, 1, 0, "CM_INIT and bad CM words without CM_EN");
+    check(loan_cycles == 0, "loan without ANG_EN or CM_EN");
+
+    k_quiet  = 0;
+    k_ang_lo = 0;
+    k_ang_hi = 400;
+  endtask
+
   // A descriptor of the ring's size in its slot, with the status words set
   function automatic void put_desc(int slot, desc_words_t w);
     logic [39:0] base = m_ring_base + 40'((m_desc_large ? 256 : 128) * slot);
@@ -1466,16 +1627,18 @@ module tb_job;
     register_tests();
     desc_size_tests();
     ang_tests();
+    cm_tests();
     setup_ring();
     for (int i = 0; i < Batches; i++) run_batch(i);
 
     $display("descriptors %0d: ran %0d, flushed %0d, config %0d, aborted %0d, axi %0d; %0d checks",
              jobs_done, jobs_ran, jobs_flushed, jobs_config, jobs_aborted, jobs_axi, checks);
-    $display("angle jobs run %0d, angle starts %0d", jobs_ang, ang_starts);
-    for (int r = 1; r <= 17; r++) check(rule_hits[r] > 0, $sformatf("rule %0d never failed", r));
+    $display("angle jobs run %0d, angle starts %0d, clutter-map jobs run %0d", jobs_ang, ang_starts,
+             jobs_cm);
+    for (int r = 1; r <= Rules; r++) check(rule_hits[r] > 0, $sformatf("rule %0d never failed", r));
     check(
       jobs_done >= MinJobs && jobs_flushed > 20 && jobs_config > 20 && jobs_aborted > 10
-          && jobs_axi > 20 && jobs_ang > 20,
+          && jobs_axi > 20 && jobs_ang > 20 && jobs_cm > 20,
       "too few descriptors of some kind");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
