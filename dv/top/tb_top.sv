@@ -1294,7 +1294,7 @@ module tb_top
     apb_write(RegCtrl, 32'd0);
   endtask
 
-  // DESC_SIZE and VERSION of release 1.1
+  // DESC_SIZE after reset and VERSION
   task automatic desc_size_checks();
     apb_expect(RegVersion, VersionValue, "VERSION");
     apb_expect(RegDescSize, DescSizeSmall, "DESC_SIZE after reset");

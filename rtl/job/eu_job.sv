@@ -348,7 +348,7 @@ module eu_job
                     && ((cfg_o.e_log2 == '0) || (el_size >= ElSizeW'(cfg_o.rows)));
   assign ang_aligned = (cfg_o.tbl_base[3:0] == '0);
 
-  // Clutter map: W, CM_COMB, 16-byte map geometry, a row of 8 bytes per bin
+  // Clutter-map words
   assign cm_params_ok = (cfg_o.cm_wlog2 >= CmWlog2W'(CmWlog2Min))
                      && (cfg_o.cm_wlog2 <= CmWlog2W'(CmWlog2Max))
                      && (cfg_o.cm_comb <= 2'(CM_COMB_ALONE));
