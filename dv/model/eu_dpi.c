@@ -6,6 +6,7 @@
 
 #include "eu_case.h"
 #include "eu_mem.h"
+#include "eu_model.h"
 #include "svdpi.h"
 
 /* ---------------------------------------------------------------------------
@@ -65,6 +66,17 @@ int eu_dpi_doppler_written(int phase, int index) {
 }
 void eu_dpi_job_cycles(int phase, int index, int cycles) {
   eu_case_job_cycles((unsigned)phase, (unsigned)index, (uint32_t)cycles);
+}
+
+/* ---------------------------------------------------------------------------
+ * Clutter-map arithmetic
+ * --------------------------------------------------------------------------- */
+
+long long eu_dpi_cm_update(long long m, int x, int wlog2, int init) {
+  return (long long)eu_cm_update((uint64_t)m, (uint32_t)x, wlog2, init);
+}
+int eu_dpi_cm_decide(long long m, int x, int scale_m, int scale_e) {
+  return eu_cm_decide((uint64_t)m, (uint32_t)x, (uint32_t)scale_m, (uint32_t)scale_e);
 }
 
 /* ---------------------------------------------------------------------------

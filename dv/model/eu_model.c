@@ -426,6 +426,38 @@ void eu_range_cfar_line(const uint32_t *power, unsigned r, const eu_desc_t *desc
 }
 
 /* ===========================================================================
+ * Clutter map
+ * =========================================================================== */
+
+uint64_t eu_cm_update(uint64_t m, uint32_t x, int wlog2, int init) {
+  int64_t target = (int64_t)((uint64_t)(x & POWER_MAX) << 32);
+
+  if (init) return (uint64_t)target;
+
+  /* Both terms are below 2^63, so the difference fits and >> is a floor */
+  int64_t mu   = (int64_t)(m & EU_CM_MU_MASK);
+  int64_t diff = target - mu;
+  return (uint64_t)(mu + (diff >> wlog2));
+}
+
+int eu_cm_decide(uint64_t m, uint32_t x, uint32_t scale_m, uint32_t scale_e) {
+  uint64_t mu   = m & EU_CM_MU_MASK;
+  uint64_t cell = x & POWER_MAX;
+
+  if (mu == 0) return cell > 0;
+
+  /* 16-bit mantissa of mu, truncated */
+  int      top   = 63 - __builtin_clzll(mu);
+  int      shift = top >= 15 ? top - 15 : 0;
+  uint64_t mant  = mu >> shift;
+
+  uint64_t product  = (uint64_t)(scale_m & 0xFFFFu) * mant;
+  int      exponent = (int)(scale_e & 0x1Fu) + shift - 58;
+  if (exponent >= 0) return (unsigned __int128)cell > ((unsigned __int128)product << exponent);
+  return cell > (product >> -exponent);
+}
+
+/* ===========================================================================
  * Angle estimation
  * =========================================================================== */
 

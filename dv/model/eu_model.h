@@ -146,6 +146,25 @@ void eu_doppler_cfar_line(const uint32_t *power, unsigned d, const eu_cfar_cfg_t
 void eu_range_cfar_line(const uint32_t *power, unsigned r, const eu_desc_t *desc, eu_cut_t *out);
 
 /* ---------------------------------------------------------------------------
+ * Clutter map
+ * --------------------------------------------------------------------------- */
+
+#define EU_CM_MU_MASK 0x7FFFFFFFFFFFFFFFull
+
+/* Both are pure and can be imported over DPI-C under their own names:
+ *   import "DPI-C" function longint unsigned eu_cm_update(longint unsigned m,
+ *     int unsigned x, int wlog2, int init);
+ *   import "DPI-C" function int eu_cm_decide(longint unsigned m, int unsigned x,
+ *     int unsigned scale_m, int unsigned scale_e);
+ * Bit 63 of m and bit 31 of x are ignored, as the block ignores them on read. */
+
+/* Updated map word m' (63 bits) from m and the cell's power x, W = wlog2 */
+uint64_t eu_cm_update(uint64_t m, uint32_t x, int wlog2, int init);
+
+/* 1 when x passes the clutter-map test against m with the scale M·2^(E-26) */
+int      eu_cm_decide(uint64_t m, uint32_t x, uint32_t scale_m, uint32_t scale_e);
+
+/* ---------------------------------------------------------------------------
  * Jobs
  * --------------------------------------------------------------------------- */
 

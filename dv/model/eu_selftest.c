@@ -963,6 +963,162 @@ static void test_ang_cube(void) {
 }
 
 /* ===========================================================================
+ * Clutter-map update and decision
+ * =========================================================================== */
+
+#define MU(v) ((uint64_t)(v) << 32)
+
+/* Wide form of the decision, x·2^58 > M·mt·2^(E+sh), which equals the floor form */
+static int cm_decide_wide(uint64_t m, uint32_t x, uint32_t scale_m, uint32_t scale_e) {
+  if (m == 0) return x > 0;
+  int      top   = 63 - __builtin_clzll(m);
+  int      shift = top >= 15 ? top - 15 : 0;
+  unsigned __int128 left  = (unsigned __int128)x << 58;
+  unsigned __int128 right = (unsigned __int128)(scale_m * (m >> shift)) << (scale_e + shift);
+  return left > right;
+}
+
+static void test_cm_update(void) {
+  static const struct {
+    uint64_t m;
+    uint32_t x;
+    int      wlog2;
+    int      init;
+    uint64_t expect;
+  } cases[] = {
+      /* mu 5 to 16.875 with x = 100 and W = 3 */
+      {MU(5), 100, 3, 0, 72477573120ull},
+      {0, 3, 1, 0, 6442450944ull},
+      {0, 0, 8, 0, 0},
+      /* negative differences round down, not toward zero */
+      {MU(10), 2, 8, 0, 42815455232ull},
+      {7, 0, 1, 0, 3},
+      {1, 0, 8, 0, 0},
+      {255, 0, 8, 0, 254},
+      {256, 0, 8, 0, 255},
+      /* largest word against the largest cell */
+      {EU_CM_MU_MASK, 0x7FFFFFFFu, 8, 0, 9223372036837998591ull},
+      {EU_CM_MU_MASK, 0, 1, 0, 0x3FFFFFFFFFFFFFFFull},
+      /* bit 63 of the word and bit 31 of the cell are ignored */
+      {(1ull << 63) | 5, 0, 1, 0, 2},
+      {0, 0x80000004u, 2, 0, MU(1)},
+      /* CM_INIT takes the cell alone */
+      {MU(5), 100, 3, 1, MU(100)},
+      {EU_CM_MU_MASK, 0xFFFFFFFFu, 8, 1, MU(0x7FFFFFFF)},
+  };
+
+  for (unsigned i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    uint64_t got = eu_cm_update(cases[i].m, cases[i].x, cases[i].wlog2, cases[i].init);
+    CHECK(got == cases[i].expect, "cm update %u: m 0x%016llx x %u W %d init %d gives 0x%016llx, "
+          "expected 0x%016llx", i, (unsigned long long)cases[i].m, cases[i].x, cases[i].wlog2,
+          cases[i].init, (unsigned long long)got, (unsigned long long)cases[i].expect);
+  }
+
+  /* m' is the floor of m + (x·2^32 - m)/2^W, at every W */
+  eu_rng_t rng;
+  eu_rng_seed(&rng, 41);
+  for (unsigned t = 0; t < 100000; t++) {
+    uint64_t m     = eu_rng_next(&rng) >> (1 + eu_rng_below(&rng, 63));
+    uint32_t x     = (uint32_t)(eu_rng_next(&rng) >> (33 + eu_rng_below(&rng, 31)));
+    int      wlog2 = 1 + (int)eu_rng_below(&rng, 8);
+    uint64_t next  = eu_cm_update(m, x, wlog2, 0);
+    __int128 step  = ((__int128)next - (__int128)m) << wlog2;
+    __int128 diff  = (__int128)MU(x) - (__int128)m;
+    if (step > diff || diff >= step + ((__int128)1 << wlog2) || next > EU_CM_MU_MASK) {
+      CHECK(0, "cm update m 0x%016llx x %u W %d gives 0x%016llx", (unsigned long long)m, x, wlog2,
+            (unsigned long long)next);
+      return;
+    }
+  }
+}
+
+static void test_cm_decide(void) {
+  static const struct {
+    uint64_t m;
+    uint32_t x, scale_m, scale_e;
+    int      expect;
+  } cases[] = {
+      /* m = 0: any power above zero passes */
+      {0, 0, 65535, 31, 0},
+      {0, 1, 65535, 31, 1},
+      {0, 1, 0, 0, 1},
+      /* L < 15: mt = m, floor(65535·30000 / 2^27) = 14 */
+      {30000, 14, 65535, 31, 0},
+      {30000, 15, 65535, 31, 1},
+      {1, 0, 65535, 31, 0},
+      {1, 1, 65535, 31, 1},
+      /* L >= 15, d < 0: mu 5, alpha 12.25, floor(50176·40960 / 2^25) = 61 */
+      {MU(5), 61, 50176, 14, 0},
+      {MU(5), 62, 50176, 14, 1},
+      /* mu 16.875, mt 34560, sh 21, floor(50176·34560 / 2^23) = 206 */
+      {72477573120ull, 206, 50176, 14, 0},
+      {72477573120ull, 207, 50176, 14, 1},
+      /* L >= 15, d >= 0: mu 2^18, alpha 32, mt 2^15, sh 35, d = 8 */
+      {1ull << 50, 8388608, 1, 31, 0},
+      {1ull << 50, 8388609, 1, 31, 1},
+      /* bits below the mantissa are dropped, so this passes though x < 32·mu */
+      {(1ull << 50) | (1ull << 34) | 12345, 8388609, 1, 31, 1},
+      /* d = 0 exactly: mt 2^15, sh 27, E 31, threshold M·2^15 */
+      {1ull << 42, 65535u << 15, 65535, 31, 0},
+      {1ull << 42, (65535u << 15) + 1, 65535, 31, 1},
+      /* d = -58 at the smallest scale and word */
+      {1, 1, 1, 0, 1},
+      {MU(0x7FFFFFFF), 0x7FFFFFFF, 32768, 11, 1},
+      {MU(0x7FFFFFFF), 0x7FFFFFFF, 32768, 27, 0},
+      /* bit 63 of the word and bit 31 of the cell are ignored */
+      {(1ull << 63) | MU(5), 0x80000000u | 62, 50176, 14, 1},
+      {1ull << 63, 0x80000000u, 1, 0, 0},
+      /* zero scale: passes on any power above zero */
+      {MU(1000), 1, 0, 31, 1},
+      {MU(1000), 0, 0, 31, 0},
+  };
+
+  for (unsigned i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    int got = eu_cm_decide(cases[i].m, cases[i].x, cases[i].scale_m, cases[i].scale_e);
+    CHECK(got == cases[i].expect, "cm decide %u: m 0x%016llx x %u M %u E %u gives %d", i,
+          (unsigned long long)cases[i].m, cases[i].x, cases[i].scale_m, cases[i].scale_e, got);
+  }
+
+  /* Random words near the threshold against the wide form, and the same
+   * decision with x and m both times 2^s when no bit is lost */
+  eu_rng_t rng;
+  unsigned passes = 0, trials = 200000, wrong = 0, variant = 0;
+  eu_rng_seed(&rng, 43);
+  for (unsigned t = 0; t < trials; t++) {
+    uint32_t scale_m = 1 + (uint32_t)eu_rng_below(&rng, 65535);
+    uint32_t scale_e = (uint32_t)eu_rng_below(&rng, 32);
+    unsigned s       = eu_rng_below(&rng, 31);
+    double   alpha   = ldexp((double)scale_m, (int)scale_e - 26);
+    uint32_t x       = (uint32_t)(eu_rng_next(&rng) >> 32) >> (1 + s + eu_rng_below(&rng, 31 - s));
+
+    /* mu within 10% of x / alpha, at it, or a low word of L < 15 */
+    double   spread  = eu_rng_below(&rng, 64) == 0 ? 1.0 : 0.9 + 0.2 * eu_rng_uniform(&rng);
+    double   mu      = ldexp((double)x / alpha * spread, 32);
+    double   top     = ldexp(1.0, 63 - (int)s);
+    uint64_t m       = mu >= top ? (uint64_t)top - 1 : (uint64_t)mu;
+    if (eu_rng_below(&rng, 16) == 0) m = eu_rng_below(&rng, 1u << 15);
+
+    int      base    = eu_cm_decide(m, x, scale_m, scale_e);
+    int      scaled  = eu_cm_decide(m << s, x << s, scale_m, scale_e);
+    passes += base;
+    if (base != cm_decide_wide(m, x, scale_m, scale_e)) {
+      if (wrong++ < 4)
+        printf("cm decide m 0x%016llx x %u M %u E %u differs from the wide form\n",
+               (unsigned long long)m, x, scale_m, scale_e);
+    }
+    if (base != scaled) {
+      if (variant++ < 4)
+        printf("cm decide m 0x%016llx x %u M %u E %u changes at s = %u\n",
+               (unsigned long long)m, x, scale_m, scale_e, s);
+    }
+  }
+  CHECK(wrong == 0, "cm decide differs from the wide form on %u of %u trials", wrong, trials);
+  CHECK(variant == 0, "cm decide changes under 2^s scaling on %u of %u trials", variant, trials);
+  CHECK(passes > trials / 5 && passes < trials * 4 / 5, "cm decide passes %u of %u random trials",
+        passes, trials);
+}
+
+/* ===========================================================================
  * Cases, expected image and comparison
  * =========================================================================== */
 
@@ -1034,6 +1190,8 @@ int main(int argc, char **argv) {
   test_arith();
   test_fft();
   test_cfar();
+  test_cm_update();
+  test_cm_decide();
   test_ang_desc();
   test_ang_targets();
   test_ang_input();
