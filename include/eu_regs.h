@@ -100,6 +100,12 @@
 #define EU_DESC_ANG          0x80u
 #define EU_DESC_TBL_BASE     0x84u
 #define EU_DESC_TBL_BASE_HI  0x88u
+#define EU_DESC_CM           0x90u
+#define EU_DESC_CM_SCALE     0x94u
+#define EU_DESC_CM_IN_BASE   0x98u
+#define EU_DESC_CM_OUT_BASE  0x9Cu
+#define EU_DESC_CM_BASE_HI   0xA0u
+#define EU_DESC_CM_STRIDE    0xA4u
 
 /* ---------------------------------------------------------------------------
  * Descriptor fields
@@ -118,6 +124,8 @@
 #define EU_CTRL_FFT_LOG2(v)  (((uint32_t)(v) & 0xFu) << 8)
 #define EU_CTRL_NCI_SHIFT(v) (((uint32_t)(v) & 0x1Fu) << 16)
 #define EU_CTRL_ANG_EN       (1u << 24)
+#define EU_CTRL_CM_EN        (1u << 25)
+#define EU_CTRL_CM_INIT      (1u << 26)
 
 #define EU_COMBINE_AND       0u
 #define EU_COMBINE_OR        1u
@@ -148,6 +156,15 @@
   (((uint32_t)(a_log2) & 0x7u) | (((uint32_t)(rows) & 0x1Fu) << 4) |         \
    (((uint32_t)(e_log2) & 0x7u) << 12) | (((uint32_t)(az_scale) & 0x7Fu) << 16) | \
    (((uint32_t)(el_scale) & 0x1Fu) << 24))
+
+#define EU_CM(wlog2, comb)   (((uint32_t)(wlog2) & 0xFu) | (((uint32_t)(comb) & 0x3u) << 8))
+#define EU_CM_BASE_HI(in_base, out_base) \
+  ((uint32_t)(((in_base) >> 32) & 0xFFu) | ((uint32_t)(((out_base) >> 32) & 0xFFu) << 8))
+
+#define EU_CM_COMB_AND       0u
+#define EU_CM_COMB_OR        1u
+#define EU_CM_COMB_ALONE     2u
+#define EU_CM_WORD_BYTES     8u
 
 /* Channel table entry, word 1 */
 #define EU_TBL_POS(col, row, en, frac)                                       \

@@ -202,7 +202,7 @@ static unsigned desc_bytes(const eu_desc_t *d) {
 
 /* Bytes of the descriptor fetch and of one record */
 static unsigned fetch_bytes(const eu_desc_t *d) {
-  return desc_bytes(d) == EU_DESC_SIZE_LARGE ? 144 : 96;
+  return eu_fetch_bytes(desc_bytes(d));
 }
 static unsigned rec_bytes(const eu_desc_t *d) {
   return d->ang_en ? EU_REC_BYTES_ANG : EU_REC_BYTES;
@@ -1653,6 +1653,12 @@ int eu_case_classify(uint64_t addr, int write) {
         tag = write ? EU_ACC_DC : EU_ACC_GATHER;
       else if (in_span(addr, d->pm_base + 4 * rs, d->pm_base + (dn - 1) * d->pm_row_stride + 4 * re))
         tag = write ? EU_ACC_PM_WR : EU_ACC_PM_RD;
+      else if (d->cm_en && write &&
+               in_span(addr, d->cm_out_base + 8 * rs, d->cm_out_base + (dn - 1) * d->cm_row_stride + 8 * re))
+        tag = EU_ACC_CM_WR;
+      else if (d->cm_en && !write && !d->cm_init &&
+               in_span(addr, d->cm_in_base + 8 * rs, d->cm_in_base + (dn - 1) * d->cm_row_stride + 8 * re))
+        tag = EU_ACC_CM_RD;
       else if (write && in_span(addr, d->rec_base, d->rec_base + (uint64_t)rec_bytes(d) * d->rec_limit))
         tag = EU_ACC_REC;
       else if (write && d->snap_en &&
@@ -1730,6 +1736,16 @@ static void mask_doppler_outputs(const eu_desc_t *d) {
                4ull * d->range_count);
 }
 
+/* Out map of a CM_EN job that did not complete OK, and the in map when it is the same */
+static void mask_cm_map(const eu_desc_t *d) {
+  uint64_t addr, bytes;
+  if (!d->cm_en || !(d->pass & EU_PASS_RANGE)) return;
+  for (unsigned k = 0; k < dsize(d); k++) {
+    eu_cm_row_span(d, k, 1, &addr, &bytes);
+    mask_range(addr, bytes);
+  }
+}
+
 static void mask_records(const eu_desc_t *d, uint32_t from, uint32_t to) {
   for (uint32_t i = from; i < to; i++) {
     mask_range(d->rec_base + (uint64_t)rec_bytes(d) * i, rec_bytes(d));
@@ -1744,6 +1760,7 @@ static unsigned src_of(eu_acc_t tag) {
     case EU_ACC_DC:
     case EU_ACC_PM_WR:
     case EU_ACC_SNAP:
+    case EU_ACC_CM_WR:
     case EU_ACC_REC: return EU_ERR_SRC_WRITE;
     default: return EU_ERR_SRC_READ;
   }
@@ -1819,6 +1836,7 @@ static void job_expect(job_t *j) {
     if (eu_desc_validate(d) == 0) {
       if (d->pass & EU_PASS_DOPPLER) mask_doppler_outputs(d);
       if (d->pass & EU_PASS_RANGE) mask_records(d, 0, d->rec_limit < 4096 ? d->rec_limit : 4096);
+      mask_cm_map(d);
     }
     mask_range(j->desc_addr + EU_CPL_WORD, 32);
     j->code = 0;
@@ -1886,6 +1904,8 @@ static void job_expect(job_t *j) {
         res.records = 0;
         break;
       case EU_ACC_PM_RD:
+      case EU_ACC_CM_RD:
+      case EU_ACC_CM_WR:
         prefix_only = 1;
         break;
       case EU_ACC_TBL:
@@ -1916,6 +1936,9 @@ static void job_expect(job_t *j) {
       cpl_err         = 1;
     }
   }
+
+  /* the out map is undefined after any CM_EN job that is not OK */
+  if (code == EU_CODE_AXI || code == EU_CODE_ABORTED) mask_cm_map(d);
 
   j->code          = code;
   j->model_records = res.records;
@@ -1999,6 +2022,15 @@ static void classify(uint64_t addr, char *out, size_t len) {
         snprintf(out, len, "snapshot %llu channel %llu of descriptor %u", (unsigned long long)i,
                  (unsigned long long)(rest / 4), j->slot);
         return;
+      }
+      if ((d->pass & EU_PASS_RANGE) && d->cm_en) {
+        uint64_t off = (addr - d->cm_out_base) & EU_MEM_ADDR_MASK;
+        if (solve(off, d->cm_row_stride, dn, &i, &rest) && rest >= 8ull * d->range_start &&
+            rest < 8ull * (d->range_start + d->range_count)) {
+          snprintf(out, len, "clutter map k=%llu r=%llu of descriptor %u", (unsigned long long)i,
+                   (unsigned long long)(rest / 8), j->slot);
+          return;
+        }
       }
       if (d->pass & EU_PASS_DOPPLER) {
         uint64_t off = (addr - d->pm_base) & EU_MEM_ADDR_MASK;

@@ -24,7 +24,7 @@ static void ring4k_at(unsigned phase, uint64_t base, unsigned size, unsigned byt
 }
 
 static int ring4k_straddles(unsigned phase, unsigned n) {
-  unsigned fetch = S.ring[phase].desc_bytes == EU_DESC_SIZE_LARGE ? 144 : 96;
+  unsigned fetch = eu_fetch_bytes(S.ring[phase].desc_bytes);
   return (slot_addr(phase, n) & 0xFFFu) + fetch > 4096;
 }
 

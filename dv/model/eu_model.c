@@ -14,7 +14,8 @@
 const char *const eu_acc_name[EU_ACC_TAGS] = {
     "descriptor fetch", "window table",  "cube read",     "Doppler cube write",
     "power-map write",  "power-map read", "snapshot gather", "snapshot write",
-    "record write",     "completion write", "channel-table read"};
+    "record write",     "completion write", "channel-table read", "clutter-map read",
+    "clutter-map write"};
 
 #define U32_MAX_SAT 0xFFFFFFFFull
 #define POWER_MAX   0x7FFFFFFFu
@@ -45,6 +46,8 @@ void eu_desc_decode_size(const uint32_t *w, unsigned desc_size, eu_desc_t *d) {
   memset(d, 0, sizeof(*d));
   d->desc_size   = desc_size == EU_DESC_SIZE_LARGE ? EU_DESC_SIZE_LARGE : EU_DESC_SIZE_SMALL;
   d->ang_en      = field(w[0], 24, 1);
+  d->cm_en       = field(w[0], 25, 1);
+  d->cm_init     = field(w[0], 26, 1);
   d->pass        = field(w[0], 0, 2);
   d->irq_en      = field(w[0], 2, 1);
   d->snap_en     = field(w[0], 3, 1);
@@ -87,8 +90,19 @@ void eu_desc_decode_size(const uint32_t *w, unsigned desc_size, eu_desc_t *d) {
     d->az_scale = field(w[32], 16, 7);
     d->el_scale = field(w[32], 24, 5);
     d->tbl_base = ((uint64_t)field(w[34], 0, 8) << 32) | w[33];
+
+    /* words 42 and 43 are reserved */
+    d->cm_wlog2      = field(w[36], 0, 4);
+    d->cm_comb       = field(w[36], 8, 2);
+    d->cm_m          = field(w[37], 0, 16);
+    d->cm_e          = field(w[37], 16, 5);
+    d->cm_in_base    = ((uint64_t)field(w[40], 0, 8) << 32) | w[38];
+    d->cm_out_base   = ((uint64_t)field(w[40], 8, 8) << 32) | w[39];
+    d->cm_row_stride = w[41];
   }
 }
+
+unsigned eu_fetch_bytes(unsigned desc_size) { return desc_size == EU_DESC_SIZE_LARGE ? 176 : 96; }
 
 static uint32_t encode_cfar(const eu_cfar_cfg_t *cfg) {
   return EU_CFAR(cfg->p, cfg->g, cfg->nlog2, cfg->mode, cfg->k);
@@ -98,6 +112,7 @@ void eu_desc_encode(const eu_desc_t *d, uint32_t *w) {
   int large = d->desc_size == EU_DESC_SIZE_LARGE;
   memset(w, 0, (large ? EU_DESC_WORDS_LARGE : EU_DESC_WORDS) * sizeof(uint32_t));
   w[0] = EU_CTRL_PASS(d->pass) | (d->irq_en ? EU_CTRL_IRQ_EN : 0) | (d->ang_en ? EU_CTRL_ANG_EN : 0) |
+         (d->cm_en ? EU_CTRL_CM_EN : 0) | (d->cm_init ? EU_CTRL_CM_INIT : 0) |
          (d->snap_en ? EU_CTRL_SNAP_EN : 0) | (d->peak_en ? EU_CTRL_PEAK_EN : 0) |
          (d->edge ? EU_CTRL_EDGE_ONESIDE : 0) | EU_CTRL_COMBINE(d->combine) |
          EU_CTRL_FFT_LOG2(d->log2d) | EU_CTRL_NCI_SHIFT(d->nci_shift);
@@ -129,6 +144,12 @@ void eu_desc_encode(const eu_desc_t *d, uint32_t *w) {
     w[32] = EU_ANG(d->a_log2, d->rows, d->e_log2, d->az_scale, d->el_scale);
     w[33] = (uint32_t)d->tbl_base;
     w[34] = (uint32_t)((d->tbl_base >> 32) & 0xFF);
+    w[36] = EU_CM(d->cm_wlog2, d->cm_comb);
+    w[37] = EU_SCALE(d->cm_m, d->cm_e);
+    w[38] = (uint32_t)d->cm_in_base;
+    w[39] = (uint32_t)d->cm_out_base;
+    w[40] = EU_CM_BASE_HI(d->cm_in_base, d->cm_out_base);
+    w[41] = d->cm_row_stride;
   }
 }
 
@@ -184,6 +205,13 @@ unsigned eu_desc_validate(const eu_desc_t *d) {
         (d->e_log2 != 0 && (1u << d->e_log2) < d->rows))
       return 16;
     if (d->tbl_base & 15u) return 17;
+  }
+  if (d->cm_en) {
+    if (d->desc_size != EU_DESC_SIZE_LARGE) return 18;
+    if (!rng) return 19;
+    if (d->cm_wlog2 < 1 || d->cm_wlog2 > 8 || d->cm_comb > EU_CM_COMB_ALONE) return 20;
+    if ((d->cm_in_base | d->cm_out_base | d->cm_row_stride) & 15u) return 21;
+    if ((uint64_t)d->cm_row_stride < 8ull * r) return 22;
   }
   return 0;
 }
@@ -457,6 +485,25 @@ int eu_cm_decide(uint64_t m, uint32_t x, uint32_t scale_m, uint32_t scale_e) {
   return cell > (product >> -exponent);
 }
 
+void eu_cm_row_span(const eu_desc_t *d, unsigned k, int out, uint64_t *addr, uint64_t *bytes) {
+  uint64_t base = out ? d->cm_out_base : d->cm_in_base;
+  *addr         = base + (uint64_t)k * d->cm_row_stride + 8ull * d->range_start;
+  *bytes        = 8ull * d->range_count;
+}
+
+uint64_t eu_cm_word(const eu_mem_t *mem, uint64_t base, uint32_t row_stride, unsigned k,
+                    unsigned r) {
+  uint64_t a = base + (uint64_t)k * row_stride + 8ull * r;
+  return (uint64_t)eu_mem_rd32(mem, a) | ((uint64_t)eu_mem_rd32(mem, a + 4) << 32);
+}
+
+void eu_cm_set_word(eu_mem_t *mem, uint64_t base, uint32_t row_stride, unsigned k, unsigned r,
+                    uint64_t word) {
+  uint64_t a = base + (uint64_t)k * row_stride + 8ull * r;
+  eu_mem_wr32(mem, a, (uint32_t)word);
+  eu_mem_wr32(mem, a + 4, (uint32_t)(word >> 32));
+}
+
 /* ===========================================================================
  * Angle estimation
  * =========================================================================== */
@@ -660,6 +707,18 @@ static int combine(unsigned mode, int dflag, int rflag) {
   }
 }
 
+static int cm_combine(const eu_desc_t *d, int r10, int cmflag) {
+  if (!d->cm_en || d->cm_init) return r10;
+  switch (d->cm_comb) {
+    case EU_CM_COMB_AND:
+      return r10 && cmflag;
+    case EU_CM_COMB_OR:
+      return r10 || cmflag;
+    default:
+      return cmflag;
+  }
+}
+
 static int is_peak(uint32_t *const *row, unsigned dsize, unsigned r, unsigned k, unsigned i) {
   uint32_t x    = row[k][i] & POWER_MAX;
   unsigned prev = (k + dsize - 1) % dsize, next = (k + 1) % dsize;
@@ -684,6 +743,8 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
   uint32_t  index   = 0;
   uint32_t  table[512], gathered[256];
   int       gather  = d->snap_en || d->ang_en;
+  uint64_t *map     = NULL;
+  uint8_t   cmflag[1024];
 
   if (d->ang_en) {
     for (unsigned n = 0; n < 2 * d->chan; n++)
@@ -698,13 +759,38 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
     }
   }
 
+  /* in map, every word read before any is written */
+  if (d->cm_en) {
+    map = calloc((size_t)dsize * r, sizeof(uint64_t));
+    for (unsigned k = 0; k < dsize && !d->cm_init; k++) {
+      for (unsigned i = 0; i < r; i++) {
+        uint64_t a = d->cm_in_base + (uint64_t)k * d->cm_row_stride + 8ull * (d->range_start + i);
+        if (ctx->fn) ctx->fn(ctx->arg, a & EU_MEM_ADDR_MASK, 8, 0, EU_ACC_CM_RD, k);
+        map[(size_t)k * r + i] =
+            eu_cm_word(ctx->mem, d->cm_in_base, d->cm_row_stride, k, d->range_start + i);
+      }
+    }
+  }
+
   for (unsigned k = 0; k < dsize; k++) {
     for (unsigned i = 0; i < r; i++) power[i] = row[k][i] & POWER_MAX;
     eu_range_cfar_line(power, r, d, cut);
+
+    /* clutter-map flags and the out map row */
+    memset(cmflag, 0, sizeof(cmflag));
+    for (unsigned i = 0; d->cm_en && i < r; i++) {
+      uint64_t mu   = map[(size_t)k * r + i];
+      uint64_t next = eu_cm_update(mu, power[i], (int)d->cm_wlog2, (int)d->cm_init);
+      uint64_t a = d->cm_out_base + (uint64_t)k * d->cm_row_stride + 8ull * (d->range_start + i);
+      cmflag[i] = (uint8_t)eu_cm_decide(mu, power[i], d->cm_m, d->cm_e);
+      if (ctx->fn) ctx->fn(ctx->arg, a & EU_MEM_ADDR_MASK, 8, 1, EU_ACC_CM_WR, k);
+      eu_cm_set_word(ctx->mem, d->cm_out_base, d->cm_row_stride, k, d->range_start + i, next);
+    }
+
     for (unsigned i = 0; i < r; i++) {
       unsigned rbin  = d->range_start + i;
       int      dflag = (row[k][i] >> 31) & 1;
-      if (!combine(d->combine, dflag, cut[i].decision)) continue;
+      if (!cm_combine(d, combine(d->combine, dflag, cut[i].decision), cmflag[i])) continue;
       if (d->peak_en && !is_peak(row, dsize, r, k, i)) continue;
       if (rbin < d->rep_start || rbin >= d->rep_start + d->rep_count) continue;
       res->detections++;
@@ -749,6 +835,7 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
   res->dropped = sat32(dropped);
   res->ang_sat = sat32(ang_sat);
   for (unsigned k = 0; k < dsize; k++) free(row[k]);
+  free(map);
 }
 
 /* ---------------------------------------------------------------------------
@@ -763,7 +850,7 @@ void eu_model_job(eu_mem_t *mem, uint64_t desc_addr, unsigned pass_mask, eu_job_
 void eu_model_job_size(eu_mem_t *mem, uint64_t desc_addr, unsigned desc_size, unsigned pass_mask,
                        eu_job_res_t *res, eu_access_fn fn, void *arg) {
   job_ctx_t ctx   = {mem, fn, arg};
-  unsigned  beats = desc_size == EU_DESC_SIZE_LARGE ? 9 : 6;
+  unsigned  beats = eu_fetch_bytes(desc_size) / 16;
   eu_desc_t desc;
 
   memset(res, 0, sizeof(*res));

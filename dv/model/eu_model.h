@@ -12,7 +12,7 @@
  * with desc_size 128 or 256. eu_model_job is eu_model_job_size at 128.
  * eu_desc_encode writes EU_DESC_WORDS_LARGE words when desc->desc_size is 256
  * and EU_DESC_WORDS otherwise; eu_desc_decode reads 24 words as a 128-byte
- * descriptor, eu_desc_decode_size reads 36 at 256. */
+ * descriptor, eu_desc_decode_size reads 44 at 256. */
 
 #include <stdint.h>
 
@@ -23,7 +23,10 @@
  * --------------------------------------------------------------------------- */
 
 #define EU_DESC_WORDS       24
-#define EU_DESC_WORDS_LARGE 36 /* eu_desc_decode/encode handle 24 words, or 36 with desc_size 256 */
+#define EU_DESC_WORDS_LARGE 44 /* eu_desc_decode/encode handle 24 words, or 44 with desc_size 256 */
+
+/* Bytes of a descriptor fetch, 96 or 176 */
+unsigned eu_fetch_bytes(unsigned desc_size);
 
 typedef struct {
   unsigned p;
@@ -76,6 +79,15 @@ typedef struct {
   unsigned      az_scale;
   unsigned      el_scale;
   uint64_t      tbl_base;
+  unsigned      cm_en;
+  unsigned      cm_init;
+  unsigned      cm_wlog2;
+  unsigned      cm_comb;
+  uint32_t      cm_m;
+  uint32_t      cm_e;
+  uint64_t      cm_in_base;
+  uint64_t      cm_out_base;
+  uint32_t      cm_row_stride;
 } eu_desc_t;
 
 void     eu_desc_decode(const uint32_t word[EU_DESC_WORDS], eu_desc_t *desc);
@@ -164,6 +176,18 @@ uint64_t eu_cm_update(uint64_t m, uint32_t x, int wlog2, int init);
 /* 1 when x passes the clutter-map test against m with the scale M·2^(E-26) */
 int      eu_cm_decide(uint64_t m, uint32_t x, uint32_t scale_m, uint32_t scale_e);
 
+/* Bytes of Doppler row k that a CM_EN job reads from the in map (out = 0) or
+ * writes to the out map (out = 1), R words from the row's RANGE_START word.
+ * The job touches no other byte of either map, and reads nothing with CM_INIT. */
+void     eu_cm_row_span(const eu_desc_t *desc, unsigned k, int out, uint64_t *addr,
+                        uint64_t *bytes);
+
+/* Map word of cell (k, r) in a memory image, bit 63 included */
+uint64_t eu_cm_word(const eu_mem_t *mem, uint64_t base, uint32_t row_stride, unsigned k,
+                    unsigned r);
+void     eu_cm_set_word(eu_mem_t *mem, uint64_t base, uint32_t row_stride, unsigned k,
+                        unsigned r, uint64_t word);
+
 /* ---------------------------------------------------------------------------
  * Jobs
  * --------------------------------------------------------------------------- */
@@ -180,14 +204,17 @@ typedef enum {
   EU_ACC_REC,
   EU_ACC_CPL,
   EU_ACC_TBL,
+  EU_ACC_CM_RD,
+  EU_ACC_CM_WR,
   EU_ACC_TAGS
 } eu_acc_t;
 
 extern const char *const eu_acc_name[EU_ACC_TAGS];
 
 /* Called for every element the job reads or writes, in model order. index is the record for
- * gathers, snapshots and records, the Doppler row for power-map reads, the table element (0 to
- * 2C-1) for EU_ACC_TBL and 0 otherwise. A record is one call of 16 bytes, or 32 with ANG_EN. */
+ * gathers, snapshots and records, the Doppler row for power-map reads and for clutter-map reads
+ * and writes, the table element (0 to 2C-1) for EU_ACC_TBL and 0 otherwise. A record is one
+ * call of 16 bytes, or 32 with ANG_EN, and a clutter-map word one call of 8 bytes. */
 typedef void (*eu_access_fn)(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
                              uint32_t index);
 

@@ -437,7 +437,7 @@ static void test_ang_desc(void) {
   t.pass = 0;
   CHECK(eu_desc_validate(&t) == 1, "rule 1 must come before rule 15");
 
-  /* the fetch is six beats, or nine with 256-byte descriptors */
+  /* the fetch is six beats, or eleven with 256-byte descriptors */
   eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
   for (unsigned size = EU_DESC_SIZE_SMALL; size <= EU_DESC_SIZE_LARGE; size *= 2) {
     eu_desc_t     f = d;
@@ -446,9 +446,9 @@ static void test_ang_desc(void) {
     f.desc_size          = size;
     f.pass               = 0;
     eu_desc_encode(&f, w);
-    for (unsigned i = 0; i < (size == EU_DESC_SIZE_LARGE ? 36u : 24u); i++) eu_mem_wr32(mem, 0x4000 + 4 * i, w[i]);
+    for (unsigned i = 0; i < (size == EU_DESC_SIZE_LARGE ? 44u : 24u); i++) eu_mem_wr32(mem, 0x4000 + 4 * i, w[i]);
     eu_model_job_size(mem, 0x4000, size, EU_PASS_BOTH, &res, count_fetch, beats);
-    CHECK(beats[0] == (size == EU_DESC_SIZE_LARGE ? 9u : 6u) && beats[1] == 0 && res.rule == 1,
+    CHECK(beats[0] == (size == EU_DESC_SIZE_LARGE ? 11u : 6u) && beats[1] == 0 && res.rule == 1,
           "%u-byte fetch: %u beats, other accesses %u, rule %u", size, beats[0], beats[1], res.rule);
   }
   eu_mem_free(mem);
@@ -846,7 +846,7 @@ static void test_ang_job(void) {
     eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res, trace_job, &tr);
     eu_model_cpl(mem, 0x1000, EU_CODE_OK, &res, 0, 0);
     CHECK(res.rule == 0 && res.records > 5, "angle job: rule %u, %u records", res.rule, res.records);
-    CHECK(tr.fetch == 9 && tr.tbl == 24 && tr.pm == 32 * 40 && tr.gather == 12 * res.records &&
+    CHECK(tr.fetch == 11 && tr.tbl == 24 && tr.pm == 32 * 40 && tr.gather == 12 * res.records &&
               tr.snap == (snap ? 12 * res.records : 0) && tr.rec == res.records && tr.rec_len == 32 &&
               tr.other == 0 && tr.order_bad == 0,
           "angle job accesses: fetch %u table %u map %u gather %u snapshot %u records %u of %u bytes, "
@@ -1118,6 +1118,264 @@ static void test_cm_decide(void) {
         passes, trials);
 }
 
+/* ---------------------------------------------------------------------------
+ * Clutter-map descriptor and validation
+ * --------------------------------------------------------------------------- */
+
+static eu_desc_t cm_desc(void) {
+  eu_desc_t d;
+  memset(&d, 0, sizeof(d));
+  d.desc_size     = EU_DESC_SIZE_LARGE;
+  d.pass          = EU_PASS_RANGE;
+  d.combine       = EU_COMBINE_RANGE;
+  d.log2d         = 5;
+  d.chan          = 4;
+  d.range_start   = 100;
+  d.range_count   = 40;
+  d.rep_start     = 100;
+  d.rep_count     = 40;
+  d.rec_limit     = 4096;
+  d.rcfar         = (eu_cfar_cfg_t){4, 1, 0, EU_MODE_CA, 0, 49152, 11};
+  d.pm_base       = 0x0100000000ull;
+  d.pm_row_stride = 0x1000;
+  d.rec_base      = 0x0200000000ull;
+  d.cm_en         = 1;
+  d.cm_wlog2      = 3;
+  d.cm_comb       = EU_CM_COMB_ALONE;
+  d.cm_m          = 32768;
+  d.cm_e          = 13;
+  d.cm_in_base    = 0xA300001000ull;
+  d.cm_out_base   = 0x5C00402000ull;
+  d.cm_row_stride = 0x800;
+  return d;
+}
+
+static void test_cm_desc(void) {
+  eu_desc_t d = cm_desc(), back;
+  uint32_t  w[EU_DESC_WORDS_LARGE];
+
+  d.cm_init = 1;
+  eu_desc_encode(&d, w);
+  CHECK(w[0] == (EU_CTRL_PASS(2) | EU_CTRL_COMBINE(3) | EU_CTRL_FFT_LOG2(5) | (1u << 25) | (1u << 26)),
+        "CTRL word 0x%08x", w[0]);
+  CHECK(w[EU_DESC_CM / 4] == 0x203u && w[EU_DESC_CM_SCALE / 4] == 0x000D8000u &&
+            w[EU_DESC_CM_IN_BASE / 4] == 0x00001000u && w[EU_DESC_CM_OUT_BASE / 4] == 0x00402000u &&
+            w[EU_DESC_CM_BASE_HI / 4] == 0x5CA3u && w[EU_DESC_CM_STRIDE / 4] == 0x800u &&
+            w[42] == 0 && w[43] == 0,
+        "clutter-map words %08x %08x %08x %08x %08x %08x", w[36], w[37], w[38], w[39], w[40], w[41]);
+
+  /* reserved words 0xA8 and 0xAC are ignored */
+  w[42] = 0xFFFFFFFFu;
+  w[43] = 0x12345678u;
+  eu_desc_decode_size(w, EU_DESC_SIZE_LARGE, &back);
+  CHECK(memcmp(&d, &back, sizeof(d)) == 0, "clutter-map descriptor encode and decode differ");
+  CHECK(eu_desc_validate(&d) == 0, "clutter-map descriptor rejected by rule %u", eu_desc_validate(&d));
+
+  /* a 128-byte ring sees CM_EN and CM_INIT but no word from 0x80 */
+  eu_desc_decode_size(w, EU_DESC_SIZE_SMALL, &back);
+  CHECK(back.cm_en == 1 && back.cm_init == 1 && back.cm_wlog2 == 0 && back.cm_in_base == 0 &&
+            eu_desc_validate(&back) == 18,
+        "CM_EN in a 128-byte ring gives rule %u", eu_desc_validate(&back));
+
+  static const struct {
+    unsigned field, value, rule;
+  } bad[] = {{0, 0, 18}, {1, 0, 19}, {2, 0, 20}, {2, 9, 20}, {2, 15, 20}, {3, 3, 20},
+             {4, 8, 21}, {5, 4, 21}, {6, 8, 21}, {7, 0, 22}, {7, 1, 0},  {8, 0, 0},
+             {9, 0, 17}, {10, 0, 0}, {2, 1, 0},  {2, 8, 0},   {3, 1, 0},  {3, 0, 0}};
+  for (unsigned i = 0; i < sizeof(bad) / sizeof(bad[0]); i++) {
+    eu_desc_t t = d;
+    switch (bad[i].field) {
+      case 0: t.desc_size = EU_DESC_SIZE_SMALL; t.pass = EU_PASS_DOPPLER; t.dcfar = t.rcfar; break;
+      case 1: t.pass = EU_PASS_DOPPLER; t.dcfar = t.rcfar; t.cm_wlog2 = 0; break;
+      case 2: t.cm_wlog2 = bad[i].value; break;
+      case 3: t.cm_comb = bad[i].value; break;
+      case 4: t.cm_in_base += bad[i].value; break;
+      case 5: t.cm_out_base += bad[i].value; break;
+      case 6: t.cm_row_stride += 8; break;
+      case 7: t.cm_row_stride = 8 * t.range_count - 16 * (1 - bad[i].value); break;
+      /* every clutter-map word is ignored without CM_EN */
+      case 8: t.cm_en = 0; t.cm_wlog2 = 0; t.cm_comb = 3; t.cm_in_base = 4; t.cm_row_stride = 8; t.desc_size = EU_DESC_SIZE_SMALL; break;
+      case 9: t.ang_en = 1; t.a_log2 = 3; t.rows = 1; t.tbl_base = 8; t.cm_wlog2 = 0; break;
+      default: t.pass = EU_PASS_BOTH; t.dcfar = t.rcfar; t.chan = 1; break;
+    }
+    CHECK(eu_desc_validate(&t) == bad[i].rule, "clutter-map validation case %u gives rule %u, expected %u",
+          i, eu_desc_validate(&t), bad[i].rule);
+  }
+}
+
+/* ---------------------------------------------------------------------------
+ * Clutter-map job
+ * --------------------------------------------------------------------------- */
+
+#define CM_TEST_CELLS (32 * 40)
+
+typedef struct {
+  uint64_t rd_lo, rd_hi, wr_lo, wr_hi;
+  unsigned reads, writes, order_bad, rec_before;
+  int      rows_read[32], rows_written[32];
+  const eu_desc_t *d;
+} cm_trace_t;
+
+static void cm_trace(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
+                     uint32_t index) {
+  cm_trace_t      *t = arg;
+  const eu_desc_t *d = t->d;
+  uint64_t         span, bytes;
+  if (tag != EU_ACC_CM_RD && tag != EU_ACC_CM_WR) return;
+  eu_cm_row_span(d, index, tag == EU_ACC_CM_WR, &span, &bytes);
+  if (len != 8 || addr < span || addr + len > span + bytes || write != (tag == EU_ACC_CM_WR))
+    t->order_bad++;
+  if (tag == EU_ACC_CM_RD) {
+    if (t->writes) t->order_bad++;
+    t->reads++;
+    t->rows_read[index & 31]++;
+  } else {
+    t->writes++;
+    t->rows_written[index & 31]++;
+  }
+}
+
+/* Record cells (k, r) of a finished job as a bit per cell */
+static void cm_record_cells(const eu_mem_t *mem, const eu_desc_t *d, const eu_job_res_t *res,
+                            uint8_t *cell) {
+  memset(cell, 0, CM_TEST_CELLS);
+  for (uint32_t n = 0; n < res->records; n++) {
+    uint32_t w0 = eu_mem_rd32(mem, d->rec_base + 16ull * n);
+    unsigned r  = EU_REC_RANGE(w0) - d->range_start, k = EU_REC_DOPPLER(w0);
+    if (r < d->range_count && k < 32) cell[k * d->range_count + r] = 1;
+  }
+}
+
+static eu_mem_t *cm_run(const eu_mem_t *init, const eu_desc_t *d, eu_job_res_t *res,
+                        cm_trace_t *trace) {
+  eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+  uint32_t  w[EU_DESC_WORDS_LARGE];
+  eu_mem_copy(mem, init);
+  eu_desc_encode(d, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x3000 + 4 * i, w[i]);
+  memset(trace, 0, sizeof(*trace));
+  trace->d = d;
+  eu_model_job_size(mem, 0x3000, d->desc_size, EU_PASS_BOTH, res, cm_trace, trace);
+  return mem;
+}
+
+static void test_cm_job(void) {
+  eu_desc_t    d = cm_desc();
+  eu_scene_t   scene;
+  eu_rng_t     rng;
+  eu_job_res_t res, plain_res;
+  cm_trace_t   tr;
+  unsigned     dn = 32, r = d.range_count;
+  uint8_t      plain[CM_TEST_CELLS], cells[CM_TEST_CELLS], flag[CM_TEST_CELLS];
+  uint64_t     in_word[CM_TEST_CELLS];
+  uint32_t     power[CM_TEST_CELLS];
+
+  /* power map with targets, and an in map around its mean with a few odd words */
+  eu_mem_t *init = eu_mem_new(EU_FILL_PATTERN);
+  eu_rng_seed(&rng, 47);
+  eu_scene_init(&scene, 1000.0);
+  eu_scene_random(&scene, &rng, d.range_start, d.range_start + r, dn, 12, 4000.0, 40000.0);
+  eu_gen_power_map(init, &rng, &d, d.range_start, d.range_start + r, &scene, 0.3, 0, 0);
+  for (unsigned k = 0; k < dn; k++) {
+    for (unsigned i = 0; i < r; i++) {
+      unsigned n    = k * r + i;
+      uint64_t word = (uint64_t)(1000.0 * (0.25 + 2.0 * eu_rng_uniform(&rng)) * 4294967296.0);
+      if (n % 97 == 5) word = 0;
+      if (n % 89 == 7) word |= 1ull << 63;
+      if (n % 83 == 11) word = eu_rng_below(&rng, 1u << 15);
+      eu_cm_set_word(init, d.cm_in_base, d.cm_row_stride, k, d.range_start + i, word);
+      in_word[n] = word;
+      power[n]   = eu_mem_rd32(init, d.pm_base + (uint64_t)k * d.pm_row_stride + 4ull * (d.range_start + i)) &
+                 0x7FFFFFFFu;
+      flag[n] = (uint8_t)cm_decide_wide(word & EU_CM_MU_MASK, power[n], d.cm_m, d.cm_e);
+    }
+  }
+
+  /* release 1.0 decisions, from the same descriptor without CM_EN */
+  eu_desc_t off = d;
+  off.cm_en     = 0;
+  eu_mem_t *mem = cm_run(init, &off, &plain_res, &tr);
+  cm_record_cells(mem, &off, &plain_res, plain);
+  CHECK(plain_res.rule == 0 && plain_res.records > 10 && tr.reads == 0 && tr.writes == 0,
+        "plain job: rule %u, %u records, %u map reads, %u map writes", plain_res.rule,
+        plain_res.records, tr.reads, tr.writes);
+  eu_mem_free(mem);
+
+  for (unsigned mode = 0; mode < 5; mode++) {
+    eu_desc_t t = d;
+    if (mode < 3) t.cm_comb = mode;
+    if (mode == 3) t.cm_init = 1;
+    if (mode == 4) t.cm_out_base = t.cm_in_base;
+    mem = cm_run(init, &t, &res, &tr);
+    cm_record_cells(mem, &t, &res, cells);
+
+    /* records against the combination of the two flag sets */
+    unsigned wrong = 0, cm_passes = 0;
+    for (unsigned n = 0; n < dn * r; n++) {
+      int expect = flag[n];
+      if (t.cm_init) expect = plain[n];
+      else if (t.cm_comb == EU_CM_COMB_AND) expect = plain[n] && flag[n];
+      else if (t.cm_comb == EU_CM_COMB_OR) expect = plain[n] || flag[n];
+      wrong += cells[n] != expect;
+      cm_passes += flag[n];
+    }
+    CHECK(res.rule == 0 && wrong == 0 && res.records > 0 && cm_passes > 10 && cm_passes < dn * r / 2,
+          "clutter-map job %u: rule %u, %u records, %u cells differ, %u pass the map test", mode,
+          res.rule, res.records, wrong, cm_passes);
+
+    /* out map words, exact and with bit 63 clear */
+    unsigned bad_words = 0;
+    for (unsigned k = 0; k < dn; k++) {
+      for (unsigned i = 0; i < r; i++) {
+        unsigned n    = k * r + i;
+        uint64_t word = eu_cm_word(mem, t.cm_out_base, t.cm_row_stride, k, t.range_start + i);
+        uint64_t mu   = in_word[n] & EU_CM_MU_MASK;
+        __int128 diff = ((__int128)power[n] << 32) - (__int128)mu;
+        __int128 next = t.cm_init ? (__int128)power[n] << 32 : (__int128)mu + (diff >> t.cm_wlog2);
+        bad_words += word != (uint64_t)next;
+      }
+    }
+    CHECK(bad_words == 0, "clutter-map job %u: %u out map words differ", mode, bad_words);
+
+    /* one read of every in map word before any write, one write of every out map word */
+    unsigned rows_ok = 1;
+    for (unsigned k = 0; k < dn; k++)
+      rows_ok &= tr.rows_written[k] == (int)r && tr.rows_read[k] == (t.cm_init ? 0 : (int)r);
+    CHECK(rows_ok && tr.order_bad == 0 && tr.writes == dn * r && tr.reads == (t.cm_init ? 0 : dn * r),
+          "clutter-map job %u: %u reads, %u writes, %u outside the row spans or out of order", mode,
+          tr.reads, tr.writes, tr.order_bad);
+
+    /* nothing else of either map changes: bytes around each row and in the gaps */
+    unsigned stray = 0;
+    for (unsigned k = 0; k < dn; k++) {
+      uint64_t span, bytes;
+      eu_cm_row_span(&t, k, 1, &span, &bytes);
+      for (uint64_t a = span - 64; a < span + bytes + 64; a++) {
+        int inside = a >= span && a < span + bytes;
+        if (!inside && eu_mem_rd8(mem, a) != eu_mem_rd8(init, a)) stray++;
+      }
+    }
+    CHECK(stray == 0, "clutter-map job %u: %u bytes written next to the out map rows", mode, stray);
+    eu_mem_free(mem);
+  }
+
+  /* no data access at all for CM_EN in a 128-byte ring */
+  eu_desc_t small = d;
+  small.desc_size = EU_DESC_SIZE_SMALL;
+  unsigned  beats[2] = {0, 0};
+  eu_mem_t *img      = eu_mem_new(EU_FILL_PATTERN);
+  uint32_t  w[EU_DESC_WORDS_LARGE];
+  eu_mem_copy(img, init);
+  eu_desc_encode(&small, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS; i++) eu_mem_wr32(img, 0x3000 + 4 * i, w[i]);
+  eu_model_job_size(img, 0x3000, EU_DESC_SIZE_SMALL, EU_PASS_BOTH, &res, count_fetch, beats);
+  CHECK(res.rule == 18 && beats[0] == 6 && beats[1] == 0,
+        "CM_EN in a 128-byte ring: rule %u, %u fetch beats, %u other accesses", res.rule, beats[0],
+        beats[1]);
+  eu_mem_free(img);
+  eu_mem_free(init);
+}
+
 /* ===========================================================================
  * Cases, expected image and comparison
  * =========================================================================== */
@@ -1192,6 +1450,8 @@ int main(int argc, char **argv) {
   test_cfar();
   test_cm_update();
   test_cm_decide();
+  test_cm_desc();
+  test_cm_job();
   test_ang_desc();
   test_ang_targets();
   test_ang_input();
