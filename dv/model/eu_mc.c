@@ -199,6 +199,111 @@ double eu_mc_closed_scale(const eu_mc_det_t *det, double pfa) {
 }
 
 /* ===========================================================================
+ * Clutter map
+ * =========================================================================== */
+
+#define CM_CELL_FRAMES 100
+
+unsigned eu_mc_cm_frames(unsigned wlog2) { return 20u << wlog2; }
+
+uint64_t eu_mc_cm_steady(eu_rng_t *rng, unsigned wlog2, double mean, unsigned frames) {
+  uint64_t m = 0;
+  for (unsigned f = 0; f < frames; f++) m = eu_cm_update(m, eu_mc_cell(rng, mean), (int)wlog2, f == 0);
+  return m;
+}
+
+void eu_mc_cm_map(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *d, uint64_t base, double mean) {
+  unsigned frames = eu_mc_cm_frames(d->cm_wlog2);
+  for (unsigned k = 0; k < (1u << d->log2d); k++) {
+    for (unsigned r = d->range_start; r < d->range_start + d->range_count; r++)
+      eu_cm_set_word(mem, base, d->cm_row_stride, k, r, eu_mc_cm_steady(rng, d->cm_wlog2, mean, frames));
+  }
+}
+
+/* Every trial of one cell after the map has settled: cell value and the map
+ * word it is decided against. Returns the trials written. */
+static uint64_t cm_trials(unsigned wlog2, uint64_t trials, uint64_t seed, uint32_t *x,
+                          uint64_t *mu) {
+  eu_rng_t rng;
+  unsigned frames = eu_mc_cm_frames(wlog2);
+  uint64_t n      = 0;
+
+  eu_rng_seed(&rng, seed);
+  while (n < trials) {
+    uint64_t m = eu_mc_cm_steady(&rng, wlog2, EU_MC_NOISE_MEAN, frames);
+    for (unsigned f = 0; f < CM_CELL_FRAMES && n < trials; f++, n++) {
+      x[n]  = eu_mc_cell(&rng, EU_MC_NOISE_MEAN);
+      mu[n] = m;
+      m     = eu_cm_update(m, x[n], (int)wlog2, 0);
+    }
+  }
+  return n;
+}
+
+double eu_mc_cm_alpha(unsigned wlog2, double pfa, uint64_t trials, uint64_t seed) {
+  uint64_t  hits  = (uint64_t)llround(pfa * (double)trials);
+  uint32_t *x     = malloc(trials * sizeof(uint32_t));
+  uint64_t *mu    = malloc(trials * sizeof(uint64_t));
+  double   *ratio = malloc(trials * sizeof(double));
+
+  if (!x || !mu || !ratio || hits < 1 || hits >= trials || wlog2 < 1 || wlog2 > 8) {
+    fprintf(stderr, "eu_mc_cm_alpha: bad arguments\n");
+    exit(2);
+  }
+  cm_trials(wlog2, trials, seed, x, mu);
+  for (uint64_t t = 0; t < trials; t++)
+    ratio[t] = mu[t] ? (double)x[t] / ldexp((double)mu[t], -32) : HUGE_VAL;
+
+  /* Exactly hits trials lie above the midpoint of the two ratios around it */
+  qsort(ratio, trials, sizeof(double), compare_desc);
+  double alpha = 0.5 * (ratio[hits - 1] + ratio[hits]);
+  free(x);
+  free(mu);
+  free(ratio);
+  return alpha;
+}
+
+/* mu = sum over j of w(1-w)^j times an exponential cell, so its Laplace
+ * transform at alpha gives Pfa ("Clutter Map CFAR Analysis", Nitzberg) */
+double eu_pfa_cm(unsigned wlog2, double alpha) {
+  double w = ldexp(1.0, -(int)wlog2), pfa = 1.0, term = alpha * w;
+  while (term > 1e-18) {
+    pfa /= 1.0 + term;
+    term *= 1.0 - w;
+  }
+  return pfa;
+}
+
+static double pfa_cm(const unsigned *arg, double s) { return eu_pfa_cm(arg[0], s); }
+
+double eu_mc_cm_closed_alpha(unsigned wlog2, double pfa) {
+  unsigned arg[1] = {wlog2};
+  return solve(pfa_cm, arg, pfa);
+}
+
+uint64_t eu_mc_cm_alarms(unsigned wlog2, uint32_t m, uint32_t e, uint64_t trials, uint64_t seed,
+                         double *rate) {
+  uint32_t *x     = malloc(trials * sizeof(uint32_t));
+  uint64_t *mu    = malloc(trials * sizeof(uint64_t));
+  double    alpha = ldexp((double)m, (int)e - EU_SCALE_BIAS), sum = 0.0;
+  uint64_t  alarms = 0;
+
+  if (!x || !mu) {
+    fprintf(stderr, "eu_mc_cm_alarms: out of memory\n");
+    exit(2);
+  }
+  cm_trials(wlog2, trials, seed, x, mu);
+  for (uint64_t t = 0; t < trials; t++) {
+    alarms += (uint64_t)eu_cm_decide(mu[t], x[t], m, e);
+    sum += exp(-alpha * ldexp((double)mu[t], -32) / EU_MC_NOISE_MEAN);
+  }
+  *rate = sum / (double)trials;
+  free(x);
+  free(mu);
+  return alarms;
+}
+
+/* ===========================================================================
  * Mean statistic
  * =========================================================================== */
 

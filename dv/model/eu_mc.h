@@ -25,6 +25,13 @@
 #define EU_FALSE_ALARM_M     49304u
 #define EU_FALSE_ALARM_E     11u
 
+/* Clutter-map scale of the RTL false-alarm test at W = 3, the quantized
+ * Monte Carlo alpha_cm for Pfa = 10^-4 that make stats_cm_alpha computes. That
+ * test fails when its own figure differs from M and E. */
+#define EU_CM_FALSE_ALARM_W  3u
+#define EU_CM_FALSE_ALARM_M  50611u
+#define EU_CM_FALSE_ALARM_E  14u
+
 /* Uniform on (0, 1], so that its logarithm is always finite */
 double eu_mc_uniform(eu_rng_t *rng);
 
@@ -71,6 +78,38 @@ double eu_pfa_so(unsigned side, double scale);
 
 /* Multiplier on Z from the closed form of CA, GO, SO or OS, NAN for the others */
 double eu_mc_closed_scale(const eu_mc_det_t *det, double pfa);
+
+/* ===========================================================================
+ * Clutter map
+ * =========================================================================== */
+
+/* Frames after CM_INIT that bring a map to steady state, 20·2^W, which leaves
+ * (1 - 2^-W)^frames below e^-20 of the first frame in the estimate */
+unsigned eu_mc_cm_frames(unsigned wlog2);
+
+/* Map word of one cell after the given frames of exponential cells of the
+ * given mean, the first with CM_INIT, through the model's own update */
+uint64_t eu_mc_cm_steady(eu_rng_t *rng, unsigned wlog2, double mean, unsigned frames);
+
+/* Steady-state map for every cell of rows 0 to D-1 of the descriptor's computed
+ * range, at base with its CM_ROW_STRIDE, W from CM_WLOG2 and eu_mc_cm_frames */
+void     eu_mc_cm_map(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, uint64_t base,
+                      double mean);
+
+/* alpha_cm such that, over the given number of steady-state trials (a cell x
+ * against its map word from before the frame), the fraction with x > alpha·mu
+ * is exactly pfa. Trials come from trials/100 cells of 100 frames each. */
+double   eu_mc_cm_alpha(unsigned wlog2, double pfa, uint64_t trials, uint64_t seed);
+
+/* Closed form of the single-pole map at steady state, exponential cells */
+double   eu_pfa_cm(unsigned wlog2, double alpha);
+double   eu_mc_cm_closed_alpha(unsigned wlog2, double pfa);
+
+/* False alarms of eu_cm_decide at the scale M·2^(E-26) in fresh steady-state
+ * trials, drawn as eu_mc_cm_alpha draws them; *rate is the mean conditional
+ * probability exp(-alpha·mu/mean) of the same trials */
+uint64_t eu_mc_cm_alarms(unsigned wlog2, uint32_t m, uint32_t e, uint64_t trials, uint64_t seed,
+                         double *rate);
 
 /* ===========================================================================
  * Mean statistic

@@ -9,6 +9,7 @@
 
 #include "eu_case.h"
 #include "eu_gen.h"
+#include "eu_mc.h"
 #include "eu_model.h"
 #include "eu_regs.h"
 
@@ -1376,6 +1377,40 @@ static void test_cm_job(void) {
   eu_mem_free(init);
 }
 
+/* Steady-state map: every cell of the computed range, mean near the cell mean
+ * and spread near the closed form's, sqrt(w / (2 - w)) of the mean */
+static void test_cm_steady(void) {
+  eu_desc_t d   = cm_desc();
+  eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+  eu_rng_t  rng;
+  double    sum = 0.0, squares = 0.0, mean = 4096.0;
+  unsigned  cells = 0, stray = 0;
+
+  eu_rng_seed(&rng, 53);
+  eu_mc_cm_map(mem, &rng, &d, d.cm_in_base, mean);
+  for (unsigned k = 0; k < 32; k++) {
+    uint64_t span, bytes;
+    eu_cm_row_span(&d, k, 0, &span, &bytes);
+    for (uint64_t a = span - 16; a < span; a++) stray += eu_mem_rd8(mem, a) != eu_mem_fill_byte(mem, a);
+    for (uint64_t a = span + bytes; a < span + bytes + 16; a++)
+      stray += eu_mem_rd8(mem, a) != eu_mem_fill_byte(mem, a);
+    for (unsigned r = d.range_start; r < d.range_start + d.range_count; r++) {
+      uint64_t word = eu_cm_word(mem, d.cm_in_base, d.cm_row_stride, k, r);
+      double   mu   = ldexp((double)word, -32) / mean;
+      sum += mu;
+      squares += mu * mu;
+      cells++;
+      stray += (word >> 63) != 0;
+    }
+  }
+  double avg = sum / cells, spread = sqrt(squares / cells - avg * avg);
+  double w   = 1.0 / 8.0, expect = sqrt(w / (2.0 - w));
+  CHECK(stray == 0 && fabs(avg - 1.0) < 0.05 && fabs(spread / expect - 1.0) < 0.1,
+        "steady-state map: mean %.4f, spread %.4f against %.4f, %u stray bytes or words", avg,
+        spread, expect, stray);
+  eu_mem_free(mem);
+}
+
 /* ===========================================================================
  * Cases, expected image and comparison
  * =========================================================================== */
@@ -1452,6 +1487,7 @@ int main(int argc, char **argv) {
   test_cm_decide();
   test_cm_desc();
   test_cm_job();
+  test_cm_steady();
   test_ang_desc();
   test_ang_targets();
   test_ang_input();

@@ -11,7 +11,7 @@ STATS_BUILD = mkdir -p $(STATS_DIR) && gcc $(STATS_CFLAGS) -o $(STATS_DIR)/$(STA
   dv/stats/$(STATS_PROG).c $(STATS_LIBSRC) -lm
 STATS_TEST  = scripts/run_test.sh $@ sh -c '$(STATS_BUILD) && $(STATS_RUN)'
 
-TESTS += stats_fft stats_ang stats_alpha stats_compare stats_scale
+TESTS += stats_fft stats_ang stats_alpha stats_compare stats_scale stats_cm_alpha
 
 stats_fft: STATS_PROG = stats_fft
 stats_fft: STATS_RUN  = $(STATS_DIR)/stats_fft $(STATS_DIR)/fft_cases.txt && \
@@ -41,6 +41,13 @@ stats_compare:
 stats_scale: STATS_PROG = stats_scale
 stats_scale: STATS_RUN  = $(STATS_DIR)/stats_scale
 stats_scale:
+	@$(STATS_TEST)
+
+# Steady-state clutter-map alpha at every W against the closed form, and the
+# W = 3 scale that the RTL false-alarm test takes from eu_mc.h
+stats_cm_alpha: STATS_PROG = stats_cm_alpha
+stats_cm_alpha: STATS_RUN  = $(STATS_DIR)/stats_cm_alpha
+stats_cm_alpha:
 	@$(STATS_TEST)
 
 # =============================================================================
