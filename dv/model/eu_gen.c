@@ -92,6 +92,71 @@ void eu_scene_random(eu_scene_t *scene, eu_rng_t *rng, unsigned r0, unsigned r1,
 }
 
 /* ===========================================================================
+ * Scenes across frames
+ * =========================================================================== */
+
+void eu_frames_init(eu_frames_t *frames, double noise) {
+  memset(frames, 0, sizeof(*frames));
+  eu_scene_init(&frames->base, noise);
+}
+
+void eu_frames_edge(eu_frames_t *frames, unsigned edge_bin, double edge_gain) {
+  frames->base.edge_bin  = edge_bin;
+  frames->base.edge_gain = edge_gain;
+}
+
+void eu_frames_mover(eu_frames_t *frames, double r, double k, double dr, double dk, double amp) {
+  frames->move_r   = r;
+  frames->move_k   = k;
+  frames->move_dr  = dr;
+  frames->move_dk  = dk;
+  frames->move_amp = amp;
+}
+
+void eu_frames_rise(eu_frames_t *frames, unsigned r, unsigned k, unsigned frame, double gain) {
+  frames->rise_r     = r;
+  frames->rise_k     = k;
+  frames->rise_frame = frame;
+  frames->rise_gain  = gain;
+}
+
+void eu_frames_mover_cell(const eu_frames_t *frames, unsigned f, unsigned d, unsigned *r,
+                          unsigned *k) {
+  double kf = fmod((double)lround(frames->move_k + f * frames->move_dk), (double)d);
+  *r        = (unsigned)lround(frames->move_r + f * frames->move_dr);
+  *k        = (unsigned)(kf < 0 ? kf + d : kf);
+}
+
+void eu_frames_scene(const eu_frames_t *frames, unsigned f, unsigned d, eu_scene_t *scene) {
+  *scene = frames->base;
+  if (frames->move_amp > 0) {
+    unsigned r, k;
+    eu_frames_mover_cell(frames, f, d, &r, &k);
+    eu_scene_target(scene, r, k, frames->move_amp);
+  }
+  if (frames->rise_gain > 0 && f >= frames->rise_frame) {
+    scene->clutter_r    = frames->rise_r;
+    scene->clutter_k    = frames->rise_k;
+    scene->clutter_gain = frames->rise_gain;
+  }
+}
+
+void eu_gen_frame_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsigned r0,
+                       unsigned r1, const eu_frames_t *frames, unsigned f) {
+  eu_scene_t scene;
+  eu_frames_scene(frames, f, 1u << desc->log2d, &scene);
+  eu_gen_cube(mem, rng, desc, r0, r1, &scene);
+}
+
+void eu_gen_frame_power_map(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsigned r0,
+                            unsigned r1, const eu_frames_t *frames, unsigned f, double flag_prob,
+                            unsigned shift, unsigned headroom) {
+  eu_scene_t scene;
+  eu_frames_scene(frames, f, 1u << desc->log2d, &scene);
+  eu_gen_power_map(mem, rng, desc, r0, r1, &scene, flag_prob, shift, headroom);
+}
+
+/* ===========================================================================
  * Memory contents
  * =========================================================================== */
 
@@ -118,14 +183,29 @@ static int16_t clip16(double v) {
  * chirps, so a target lands in its Doppler bin after the FFT. */
 void eu_gen_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsigned r0, unsigned r1,
                  const eu_scene_t *scene) {
-  unsigned d = 1u << desc->log2d;
+  unsigned d       = 1u << desc->log2d;
+  int      clutter = scene->clutter_gain > 0 && scene->clutter_r >= r0 && scene->clutter_r < r1;
   for (unsigned c = 0; c < desc->chan; c++) {
+    /* The clutter cell is one complex Gaussian tone per channel at its bin, with
+     * clutter_gain times the bin's noise power after a rectangular window */
+    double clutter_re = 0.0, clutter_im = 0.0;
+    if (clutter) {
+      double sigma = scene->noise * sqrt(scene->clutter_gain / d);
+      if (scene->edge_gain > 0 && scene->clutter_r >= scene->edge_bin) sigma *= scene->edge_gain;
+      clutter_re = sigma * eu_rng_gauss(rng);
+      clutter_im = sigma * eu_rng_gauss(rng);
+    }
     for (unsigned m = 0; m < d; m++) {
       for (unsigned r = r0; r < r1; r++) {
         double sigma = scene->noise;
         if (scene->edge_gain > 0 && r >= scene->edge_bin) sigma *= scene->edge_gain;
         double re = sigma * eu_rng_gauss(rng);
         double im = sigma * eu_rng_gauss(rng);
+        if (clutter && r == scene->clutter_r) {
+          double phase = 2.0 * M_PI * (double)scene->clutter_k * m / d;
+          re += clutter_re * cos(phase) - clutter_im * sin(phase);
+          im += clutter_re * sin(phase) + clutter_im * cos(phase);
+        }
         for (unsigned t = 0; t < scene->targets; t++) {
           const eu_target_t *tg = &scene->target[t];
           if (tg->r != r) continue;
@@ -154,6 +234,8 @@ void eu_gen_power_map(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsig
     for (unsigned r = r0; r < r1; r++) {
       double mean = scene->noise;
       if (scene->edge_gain > 0 && r >= scene->edge_bin) mean *= scene->edge_gain;
+      if (scene->clutter_gain > 0 && r == scene->clutter_r && k == scene->clutter_k)
+        mean *= 1.0 + scene->clutter_gain;
       double x    = mean * eu_rng_expo(rng);
       int    flag = eu_rng_uniform(rng) < flag_prob;
       for (unsigned t = 0; t < scene->targets; t++) {

@@ -43,6 +43,9 @@ typedef struct {
   unsigned    edge_bin;   /* clutter edge: bins from here on are louder */
   double      edge_gain;  /* amplitude (cube) or power (map) factor, 0 for none */
   unsigned    quantum;    /* map cells rounded down to a multiple, for ties */
+  unsigned    clutter_r;  /* one cell of louder clutter, range bin */
+  unsigned    clutter_k;  /* and Doppler bin */
+  double      clutter_gain; /* its clutter power over the noise, 0 for none */
   eu_target_t target[EU_SCENE_TARGETS];
   unsigned    targets;
 } eu_scene_t;
@@ -53,6 +56,37 @@ void eu_scene_cluster(eu_scene_t *scene, eu_rng_t *rng, unsigned r, double k, un
                       double amp);
 void eu_scene_random(eu_scene_t *scene, eu_rng_t *rng, unsigned r0, unsigned r1, unsigned d,
                      unsigned count, double amp_lo, double amp_hi);
+
+/* ---------------------------------------------------------------------------
+ * Scenes across frames
+ * --------------------------------------------------------------------------- */
+
+/* The base scene holds what stays from frame to frame: noise, a clutter edge and
+ * fixed targets. A mover steps move_dr range bins and move_dk Doppler bins per
+ * frame from (move_r, move_k), and from rise_frame on the clutter of cell
+ * (rise_r, rise_k) is rise_gain times the noise power. */
+typedef struct {
+  eu_scene_t base;
+  double     move_r;
+  double     move_k;
+  double     move_dr;
+  double     move_dk;
+  double     move_amp;   /* 0 for no mover */
+  unsigned   rise_r;
+  unsigned   rise_k;
+  unsigned   rise_frame;
+  double     rise_gain;  /* 0 for no rise */
+} eu_frames_t;
+
+void eu_frames_init(eu_frames_t *frames, double noise);
+void eu_frames_edge(eu_frames_t *frames, unsigned edge_bin, double edge_gain);
+void eu_frames_mover(eu_frames_t *frames, double r, double k, double dr, double dk, double amp);
+void eu_frames_rise(eu_frames_t *frames, unsigned r, unsigned k, unsigned frame, double gain);
+
+/* The scene of frame f at D = d, and the mover's cell in it (range bin, Doppler bin 0 to d-1) */
+void eu_frames_scene(const eu_frames_t *frames, unsigned f, unsigned d, eu_scene_t *scene);
+void eu_frames_mover_cell(const eu_frames_t *frames, unsigned f, unsigned d, unsigned *r,
+                          unsigned *k);
 
 /* ---------------------------------------------------------------------------
  * Memory contents
@@ -66,6 +100,15 @@ void eu_gen_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsigned r
 void eu_gen_power_map(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsigned r0,
                       unsigned r1, const eu_scene_t *scene, double flag_prob, unsigned shift,
                       unsigned headroom);
+
+/* Frame f of a scene, as eu_gen_cube and eu_gen_power_map build a single scene.
+ * The caller's generator carries on from frame to frame, so every frame draws
+ * fresh noise. */
+void eu_gen_frame_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsigned r0,
+                       unsigned r1, const eu_frames_t *frames, unsigned f);
+void eu_gen_frame_power_map(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsigned r0,
+                            unsigned r1, const eu_frames_t *frames, unsigned f, double flag_prob,
+                            unsigned shift, unsigned headroom);
 
 /* Scale M·2^(E-26) nearest to value, with M as large as E allows */
 void eu_scale(double value, uint32_t *m, uint32_t *e);

@@ -1411,6 +1411,133 @@ static void test_cm_steady(void) {
   eu_mem_free(mem);
 }
 
+/* A scene across frames through CM jobs with alternating maps, from CM_INIT:
+ * the mover is found in every frame, the edge and the risen cell are learned,
+ * and false alarms stay rare once the map has settled. The generator spreads
+ * the mover into its eight neighbours at a fifth of its power, so those count
+ * as hits and not as false alarms. */
+static void test_cm_frames(void) {
+  eu_desc_t    d = cm_desc();
+  eu_frames_t  frames;
+  eu_rng_t     rng;
+  eu_job_res_t res;
+  cm_trace_t   tr;
+  uint8_t      cells[CM_TEST_CELLS];
+  unsigned     dn = 32, r = d.range_count, last = 60, rise = 30;
+  unsigned     missed = 0, alarms = 0, rise_hits = 0, rise_late = 0;
+  uint64_t     maps[2] = {d.cm_in_base, d.cm_out_base};
+  eu_mem_t    *mem = eu_mem_new(EU_FILL_PATTERN);
+
+  d.cm_m = EU_CM_FALSE_ALARM_M;
+  d.cm_e = EU_CM_FALSE_ALARM_E;
+  eu_frames_init(&frames, 1000.0);
+  eu_frames_edge(&frames, 120, 20.0);
+  eu_frames_mover(&frames, 104, 3, 0.5, 2, 1000000.0);
+  eu_frames_rise(&frames, 110, 20, rise, 1000.0);
+  eu_rng_seed(&rng, 59);
+
+  for (unsigned f = 0; f < last; f++) {
+    eu_desc_t t    = d;
+    t.cm_init      = f == 0;
+    t.cm_in_base   = maps[(f + 1) % 2];
+    t.cm_out_base  = maps[f % 2];
+    eu_gen_frame_power_map(mem, &rng, &t, t.range_start, t.range_start + r, &frames, f, 0.0, 0, 0);
+    eu_mem_t *out = cm_run(mem, &t, &res, &tr);
+    eu_mem_copy(mem, out);
+    eu_mem_free(out);
+    cm_record_cells(mem, &t, &res, cells);
+
+    unsigned mr, mk;
+    eu_frames_mover_cell(&frames, f, dn, &mr, &mk);
+    unsigned mover = mk * r + (mr - t.range_start), riser = 20 * r + 10;
+    if (f == 0) continue;
+    missed += !cells[mover];
+    if (f == rise) rise_hits += cells[riser];
+    if (f >= rise + 25) rise_late += cells[riser];
+    for (unsigned n = 0; f >= 25 && n < dn * r; n++) {
+      int dk = (int)(n / r) - (int)mk, dr = (int)(n % r) - (int)(mover % r);
+      int near = (abs(dk) <= 1 || abs(dk) == (int)dn - 1) && abs(dr) <= 1;
+      alarms += cells[n] && !near && n != riser;
+    }
+  }
+
+  /* map words of the edge beyond the mover's reach and of the risen cell against their means */
+  double edge = 0.0;
+  for (unsigned k = 0; k < dn; k++)
+    for (unsigned i = 136; i < 140; i++)
+      edge += ldexp((double)eu_cm_word(mem, maps[(last - 1) % 2], d.cm_row_stride, k, i), -32);
+  edge /= dn * 4 * 20000.0;
+  double risen = ldexp((double)eu_cm_word(mem, maps[(last - 1) % 2], d.cm_row_stride, 20, 110), -32) /
+                 1001000.0;
+
+  CHECK(missed == 0 && rise_hits == 1 && rise_late == 0 && alarms <= 15 && fabs(edge - 1.0) < 0.1 &&
+            risen > 0.5 && risen < 2.0,
+        "clutter-map frames: mover missed %u times, rise found %u, %u late hits, %u false alarms, "
+        "edge map %.3f and risen cell %.3f of their means",
+        missed, rise_hits, rise_late, alarms, edge, risen);
+  printf("clutter-map frames: %u false alarms in %u settled cells, edge map %.3f, risen cell %.3f\n",
+         alarms, (last - 25) * dn * r, edge, risen);
+  eu_mem_free(mem);
+}
+
+/* Frames of a scene as a cube: after the Doppler pass the mover peaks in its
+ * own cell in each frame, and the clutter cell is loud only from its frame on */
+static void test_cm_frame_cube(void) {
+  eu_desc_t    d = cm_desc();
+  eu_frames_t  frames;
+  eu_rng_t     rng;
+  eu_job_res_t res;
+  uint32_t     w[EU_DESC_WORDS_LARGE];
+  unsigned     dn = 32, wrong = 0;
+  double       clutter[3];
+
+  d.pass              = EU_PASS_DOPPLER;
+  d.chan              = 2;
+  d.stage_scale       = 0x1F;
+  d.nci_shift         = 2;
+  d.dcfar             = (eu_cfar_cfg_t){8, 2, 0, EU_MODE_CA, 1, 49152, 11};
+  d.cube_base         = 0x0300000000ull;
+  d.cube_chirp_stride = 0x1000;
+  d.cube_chan_stride  = 0x40000;
+  d.dc_base           = 0x0400000000ull;
+  d.dc_range_stride   = 0x100;
+  d.dc_chan_stride    = 0x40000;
+  d.win_base          = 0x0500000000ull;
+  d.cm_en             = 0;
+
+  eu_frames_init(&frames, 100.0);
+  eu_frames_mover(&frames, 104, 3, 1, -5, 3000.0);
+  eu_frames_rise(&frames, 110, 20, 1, 1000.0);
+  eu_rng_seed(&rng, 61);
+
+  for (unsigned f = 0; f < 3; f++) {
+    eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+    eu_gen_window(mem, d.win_base, dn, EU_WIN_RECT);
+    eu_gen_frame_cube(mem, &rng, &d, d.range_start, d.range_start + d.range_count, &frames, f);
+    eu_desc_encode(&d, w);
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x3000 + 4 * i, w[i]);
+    eu_model_job_size(mem, 0x3000, d.desc_size, EU_PASS_BOTH, &res, NULL, NULL);
+
+    unsigned mr, mk, best = 0;
+    double   sum = 0.0;
+    eu_frames_mover_cell(&frames, f, dn, &mr, &mk);
+    for (unsigned k = 0; k < dn; k++) {
+      uint32_t x  = eu_mem_rd32(mem, d.pm_base + (uint64_t)k * d.pm_row_stride + 4ull * mr) & 0x7FFFFFFFu;
+      uint32_t xb = eu_mem_rd32(mem, d.pm_base + (uint64_t)best * d.pm_row_stride + 4ull * mr) & 0x7FFFFFFFu;
+      if (x > xb) best = k;
+      sum += eu_mem_rd32(mem, d.pm_base + (uint64_t)k * d.pm_row_stride + 4ull * 130) & 0x7FFFFFFFu;
+    }
+    wrong += res.rule != 0 || best != mk;
+    clutter[f] = (eu_mem_rd32(mem, d.pm_base + 20ull * d.pm_row_stride + 4ull * 110) & 0x7FFFFFFFu) /
+                 (sum / dn);
+    eu_mem_free(mem);
+  }
+  CHECK(wrong == 0 && clutter[0] < 20.0 && clutter[1] > 50.0 && clutter[2] > 50.0,
+        "scene frames as cubes: %u frames without the mover at its cell, clutter cell at %.1f, "
+        "%.1f and %.1f of the noise",
+        wrong, clutter[0], clutter[1], clutter[2]);
+}
+
 /* ===========================================================================
  * Cases, expected image and comparison
  * =========================================================================== */
@@ -1488,6 +1615,8 @@ int main(int argc, char **argv) {
   test_cm_desc();
   test_cm_job();
   test_cm_steady();
+  test_cm_frames();
+  test_cm_frame_cube();
   test_ang_desc();
   test_ang_targets();
   test_ang_input();
