@@ -148,7 +148,7 @@ void eu_desc_encode(const eu_desc_t *d, uint32_t *w) {
     w[37] = EU_SCALE(d->cm_m, d->cm_e);
     w[38] = (uint32_t)d->cm_in_base;
     w[39] = (uint32_t)d->cm_out_base;
-    w[40] = EU_CM_BASE_HI(d->cm_in_base, d->cm_out_base);
+    w[40] = EU_CM_BASE_HI(d->cm_in_base >> 32, d->cm_out_base >> 32);
     w[41] = d->cm_row_stride;
   }
 }

@@ -1161,7 +1161,7 @@ static void test_cm_desc(void) {
         "CTRL word 0x%08x", w[0]);
   CHECK(w[EU_DESC_CM / 4] == 0x203u && w[EU_DESC_CM_SCALE / 4] == 0x000D8000u &&
             w[EU_DESC_CM_IN_BASE / 4] == 0x00001000u && w[EU_DESC_CM_OUT_BASE / 4] == 0x00402000u &&
-            w[EU_DESC_CM_BASE_HI / 4] == 0x5CA3u && w[EU_DESC_CM_STRIDE / 4] == 0x800u &&
+            w[EU_DESC_CM_BASE_HI / 4] == 0x5CA3u && w[EU_DESC_CM_ROW / 4] == 0x800u &&
             w[42] == 0 && w[43] == 0,
         "clutter-map words %08x %08x %08x %08x %08x %08x", w[36], w[37], w[38], w[39], w[40], w[41]);
 
