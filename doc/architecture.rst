@@ -542,10 +542,19 @@ stats_compare   stats_compare   Rate of each multiplier on fresh windows, CA
                                 detection against its closed form
 stats_scale     stats_scale     Sum_2 scale in M and E, 60 to 140 false alarms
                                 in 10^6 fresh trials
+stats_cm_alpha  stats_cm_alpha  Clutter-map α_cm within 10% of its closed form
+                                at W = 1 to 8, the W = 3 scale in M and E, 60
+                                to 140 false alarms in 10^6 fresh trials
 stats_fft       stats_fft       FFT error power against NumPy
 stats_ang       stats_ang       Angle FFT error power at A = 128 against
                                 NumPy, peaks and Lq values of whole grids
 ==============  ==============  ==============================================
+
+A clutter-map trial is one cell against the map word it is decided on.
+Each simulated cell starts with CM_INIT and runs 20·2^W frames of
+exponential cells through the model's own update before it gives 100
+consecutive trials, so 10^6 trials come from 10^4 cells. The steady-state
+map that a test writes into memory is built the same way.
 
 The comparison follows section 4 of the paper. Targets are Swerling I, so a
 cell under test exceeds a threshold T with probability exp(-T/(μ(1+σ))), and

@@ -781,8 +781,8 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
     for (unsigned i = 0; d->cm_en && i < r; i++) {
       uint64_t mu   = map[(size_t)k * r + i];
       uint64_t next = eu_cm_update(mu, power[i], (int)d->cm_wlog2, (int)d->cm_init);
-      uint64_t a = d->cm_out_base + (uint64_t)k * d->cm_row_stride + 8ull * (d->range_start + i);
-      cmflag[i] = (uint8_t)eu_cm_decide(mu, power[i], d->cm_m, d->cm_e);
+      uint64_t a    = d->cm_out_base + (uint64_t)k * d->cm_row_stride + 8ull * (d->range_start + i);
+      cmflag[i]     = (uint8_t)eu_cm_decide(mu, power[i], d->cm_m, d->cm_e);
       if (ctx->fn) ctx->fn(ctx->arg, a & EU_MEM_ADDR_MASK, 8, 1, EU_ACC_CM_WR, k);
       eu_cm_set_word(ctx->mem, d->cm_out_base, d->cm_row_stride, k, d->range_start + i, next);
     }
