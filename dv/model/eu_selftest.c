@@ -9,6 +9,7 @@
 
 #include "eu_case.h"
 #include "eu_gen.h"
+#include "eu_mc.h"
 #include "eu_model.h"
 #include "eu_regs.h"
 
@@ -446,7 +447,7 @@ static void test_ang_desc(void) {
     f.desc_size          = size;
     f.pass               = 0;
     eu_desc_encode(&f, w);
-    for (unsigned i = 0; i < (size == EU_DESC_SIZE_LARGE ? 36u : 24u); i++) eu_mem_wr32(mem, 0x4000 + 4 * i, w[i]);
+    for (unsigned i = 0; i < (size == EU_DESC_SIZE_LARGE ? 44u : 24u); i++) eu_mem_wr32(mem, 0x4000 + 4 * i, w[i]);
     eu_model_job_size(mem, 0x4000, size, EU_PASS_BOTH, &res, count_fetch, beats);
     CHECK(beats[0] == (size == EU_DESC_SIZE_LARGE ? 11u : 6u) && beats[1] == 0 && res.rule == 1,
           "%u-byte fetch: %u beats, other accesses %u, rule %u", size, beats[0], beats[1], res.rule);
@@ -963,6 +964,581 @@ static void test_ang_cube(void) {
 }
 
 /* ===========================================================================
+ * Clutter-map update and decision
+ * =========================================================================== */
+
+#define MU(v) ((uint64_t)(v) << 32)
+
+/* Wide form of the decision, x·2^58 > M·mt·2^(E+sh), which equals the floor form */
+static int cm_decide_wide(uint64_t m, uint32_t x, uint32_t scale_m, uint32_t scale_e) {
+  if (m == 0) return x > 0;
+  int      top   = 63 - __builtin_clzll(m);
+  int      shift = top >= 15 ? top - 15 : 0;
+  unsigned __int128 left  = (unsigned __int128)x << 58;
+  unsigned __int128 right = (unsigned __int128)(scale_m * (m >> shift)) << (scale_e + shift);
+  return left > right;
+}
+
+static void test_cm_update(void) {
+  static const struct {
+    uint64_t m;
+    uint32_t x;
+    int      wlog2;
+    int      init;
+    uint64_t expect;
+  } cases[] = {
+      /* mu 5 to 16.875 with x = 100 and W = 3 */
+      {MU(5), 100, 3, 0, 72477573120ull},
+      {0, 3, 1, 0, 6442450944ull},
+      {0, 0, 8, 0, 0},
+      /* negative differences round down, not toward zero */
+      {MU(10), 2, 8, 0, 42815455232ull},
+      {7, 0, 1, 0, 3},
+      {1, 0, 8, 0, 0},
+      {255, 0, 8, 0, 254},
+      {256, 0, 8, 0, 255},
+      /* largest word against the largest cell */
+      {EU_CM_MU_MASK, 0x7FFFFFFFu, 8, 0, 9223372036837998591ull},
+      {EU_CM_MU_MASK, 0, 1, 0, 0x3FFFFFFFFFFFFFFFull},
+      /* bit 63 of the word and bit 31 of the cell are ignored */
+      {(1ull << 63) | 5, 0, 1, 0, 2},
+      {0, 0x80000004u, 2, 0, MU(1)},
+      /* CM_INIT takes the cell alone */
+      {MU(5), 100, 3, 1, MU(100)},
+      {EU_CM_MU_MASK, 0xFFFFFFFFu, 8, 1, MU(0x7FFFFFFF)},
+  };
+
+  for (unsigned i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    uint64_t got = eu_cm_update(cases[i].m, cases[i].x, cases[i].wlog2, cases[i].init);
+    CHECK(got == cases[i].expect, "cm update %u: m 0x%016llx x %u W %d init %d gives 0x%016llx, "
+          "expected 0x%016llx", i, (unsigned long long)cases[i].m, cases[i].x, cases[i].wlog2,
+          cases[i].init, (unsigned long long)got, (unsigned long long)cases[i].expect);
+  }
+
+  /* m' is the floor of m + (x·2^32 - m)/2^W, at every W */
+  eu_rng_t rng;
+  eu_rng_seed(&rng, 41);
+  for (unsigned t = 0; t < 100000; t++) {
+    uint64_t m     = eu_rng_next(&rng) >> (1 + eu_rng_below(&rng, 63));
+    uint32_t x     = (uint32_t)(eu_rng_next(&rng) >> (33 + eu_rng_below(&rng, 31)));
+    int      wlog2 = 1 + (int)eu_rng_below(&rng, 8);
+    uint64_t next  = eu_cm_update(m, x, wlog2, 0);
+    __int128 step  = ((__int128)next - (__int128)m) << wlog2;
+    __int128 diff  = (__int128)MU(x) - (__int128)m;
+    if (step > diff || diff >= step + ((__int128)1 << wlog2) || next > EU_CM_MU_MASK) {
+      CHECK(0, "cm update m 0x%016llx x %u W %d gives 0x%016llx", (unsigned long long)m, x, wlog2,
+            (unsigned long long)next);
+      return;
+    }
+  }
+}
+
+static void test_cm_decide(void) {
+  static const struct {
+    uint64_t m;
+    uint32_t x, scale_m, scale_e;
+    int      expect;
+  } cases[] = {
+      /* m = 0: any power above zero passes */
+      {0, 0, 65535, 31, 0},
+      {0, 1, 65535, 31, 1},
+      {0, 1, 0, 0, 1},
+      /* L < 15: mt = m, floor(65535·30000 / 2^27) = 14 */
+      {30000, 14, 65535, 31, 0},
+      {30000, 15, 65535, 31, 1},
+      {1, 0, 65535, 31, 0},
+      {1, 1, 65535, 31, 1},
+      /* L >= 15, d < 0: mu 5, alpha 12.25, floor(50176·40960 / 2^25) = 61 */
+      {MU(5), 61, 50176, 14, 0},
+      {MU(5), 62, 50176, 14, 1},
+      /* mu 16.875, mt 34560, sh 21, floor(50176·34560 / 2^23) = 206 */
+      {72477573120ull, 206, 50176, 14, 0},
+      {72477573120ull, 207, 50176, 14, 1},
+      /* L >= 15, d >= 0: mu 2^18, alpha 32, mt 2^15, sh 35, d = 8 */
+      {1ull << 50, 8388608, 1, 31, 0},
+      {1ull << 50, 8388609, 1, 31, 1},
+      /* bits below the mantissa are dropped, so this passes though x < 32·mu */
+      {(1ull << 50) | (1ull << 34) | 12345, 8388609, 1, 31, 1},
+      /* d = 0 exactly: mt 2^15, sh 27, E 31, threshold M·2^15 */
+      {1ull << 42, 65535u << 15, 65535, 31, 0},
+      {1ull << 42, (65535u << 15) + 1, 65535, 31, 1},
+      /* d = -58 at the smallest scale and word */
+      {1, 1, 1, 0, 1},
+      {MU(0x7FFFFFFF), 0x7FFFFFFF, 32768, 11, 1},
+      {MU(0x7FFFFFFF), 0x7FFFFFFF, 32768, 27, 0},
+      /* bit 63 of the word and bit 31 of the cell are ignored */
+      {(1ull << 63) | MU(5), 0x80000000u | 62, 50176, 14, 1},
+      {1ull << 63, 0x80000000u, 1, 0, 0},
+      /* zero scale: passes on any power above zero */
+      {MU(1000), 1, 0, 31, 1},
+      {MU(1000), 0, 0, 31, 0},
+  };
+
+  for (unsigned i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    int got = eu_cm_decide(cases[i].m, cases[i].x, cases[i].scale_m, cases[i].scale_e);
+    CHECK(got == cases[i].expect, "cm decide %u: m 0x%016llx x %u M %u E %u gives %d", i,
+          (unsigned long long)cases[i].m, cases[i].x, cases[i].scale_m, cases[i].scale_e, got);
+  }
+
+  /* Random words near the threshold against the wide form, and the same
+   * decision with x and m both times 2^s when no bit is lost */
+  eu_rng_t rng;
+  unsigned passes = 0, trials = 200000, wrong = 0, variant = 0;
+  eu_rng_seed(&rng, 43);
+  for (unsigned t = 0; t < trials; t++) {
+    uint32_t scale_m = 1 + (uint32_t)eu_rng_below(&rng, 65535);
+    uint32_t scale_e = (uint32_t)eu_rng_below(&rng, 32);
+    unsigned s       = eu_rng_below(&rng, 31);
+    double   alpha   = ldexp((double)scale_m, (int)scale_e - 26);
+    uint32_t x       = (uint32_t)(eu_rng_next(&rng) >> 32) >> (1 + s + eu_rng_below(&rng, 31 - s));
+
+    /* mu within 10% of x / alpha, at it, or a low word of L < 15 */
+    double   spread  = eu_rng_below(&rng, 64) == 0 ? 1.0 : 0.9 + 0.2 * eu_rng_uniform(&rng);
+    double   mu      = ldexp((double)x / alpha * spread, 32);
+    double   top     = ldexp(1.0, 63 - (int)s);
+    uint64_t m       = mu >= top ? (uint64_t)top - 1 : (uint64_t)mu;
+    if (eu_rng_below(&rng, 16) == 0) m = eu_rng_below(&rng, 1u << 15);
+
+    int      base    = eu_cm_decide(m, x, scale_m, scale_e);
+    int      scaled  = eu_cm_decide(m << s, x << s, scale_m, scale_e);
+    passes += base;
+    if (base != cm_decide_wide(m, x, scale_m, scale_e)) {
+      if (wrong++ < 4)
+        printf("cm decide m 0x%016llx x %u M %u E %u differs from the wide form\n",
+               (unsigned long long)m, x, scale_m, scale_e);
+    }
+    if (base != scaled) {
+      if (variant++ < 4)
+        printf("cm decide m 0x%016llx x %u M %u E %u changes at s = %u\n",
+               (unsigned long long)m, x, scale_m, scale_e, s);
+    }
+  }
+  CHECK(wrong == 0, "cm decide differs from the wide form on %u of %u trials", wrong, trials);
+  CHECK(variant == 0, "cm decide changes under 2^s scaling on %u of %u trials", variant, trials);
+  CHECK(passes > trials / 5 && passes < trials * 4 / 5, "cm decide passes %u of %u random trials",
+        passes, trials);
+}
+
+/* ---------------------------------------------------------------------------
+ * Clutter-map descriptor and validation
+ * --------------------------------------------------------------------------- */
+
+static eu_desc_t cm_desc(void) {
+  eu_desc_t d;
+  memset(&d, 0, sizeof(d));
+  d.desc_size     = EU_DESC_SIZE_LARGE;
+  d.pass          = EU_PASS_RANGE;
+  d.combine       = EU_COMBINE_RANGE;
+  d.log2d         = 5;
+  d.chan          = 4;
+  d.range_start   = 100;
+  d.range_count   = 40;
+  d.rep_start     = 100;
+  d.rep_count     = 40;
+  d.rec_limit     = 4096;
+  d.rcfar         = (eu_cfar_cfg_t){4, 1, 0, EU_MODE_CA, 0, 49152, 11};
+  d.pm_base       = 0x0100000000ull;
+  d.pm_row_stride = 0x1000;
+  d.rec_base      = 0x0200000000ull;
+  d.cm_en         = 1;
+  d.cm_wlog2      = 3;
+  d.cm_comb       = EU_CM_COMB_ALONE;
+  d.cm_m          = 32768;
+  d.cm_e          = 13;
+  d.cm_in_base    = 0xA300001000ull;
+  d.cm_out_base   = 0x5C00402000ull;
+  d.cm_row_stride = 0x800;
+  return d;
+}
+
+static void test_cm_desc(void) {
+  eu_desc_t d = cm_desc(), back;
+  uint32_t  w[EU_DESC_WORDS_LARGE];
+
+  d.cm_init = 1;
+  eu_desc_encode(&d, w);
+  CHECK(w[0] == (EU_CTRL_PASS(2) | EU_CTRL_COMBINE(3) | EU_CTRL_FFT_LOG2(5) | (1u << 25) | (1u << 26)),
+        "CTRL word 0x%08x", w[0]);
+  CHECK(w[EU_DESC_CM / 4] == 0x203u && w[EU_DESC_CM_SCALE / 4] == 0x000D8000u &&
+            w[EU_DESC_CM_IN_BASE / 4] == 0x00001000u && w[EU_DESC_CM_OUT_BASE / 4] == 0x00402000u &&
+            w[EU_DESC_CM_BASE_HI / 4] == 0x5CA3u && w[EU_DESC_CM_ROW / 4] == 0x800u &&
+            w[42] == 0 && w[43] == 0,
+        "clutter-map words %08x %08x %08x %08x %08x %08x", w[36], w[37], w[38], w[39], w[40], w[41]);
+
+  /* reserved words 0xA8 and 0xAC are ignored */
+  w[42] = 0xFFFFFFFFu;
+  w[43] = 0x12345678u;
+  eu_desc_decode_size(w, EU_DESC_SIZE_LARGE, &back);
+  CHECK(memcmp(&d, &back, sizeof(d)) == 0, "clutter-map descriptor encode and decode differ");
+  CHECK(eu_desc_validate(&d) == 0, "clutter-map descriptor rejected by rule %u", eu_desc_validate(&d));
+
+  /* a 128-byte ring sees CM_EN and CM_INIT but no word from 0x80 */
+  eu_desc_decode_size(w, EU_DESC_SIZE_SMALL, &back);
+  CHECK(back.cm_en == 1 && back.cm_init == 1 && back.cm_wlog2 == 0 && back.cm_in_base == 0 &&
+            eu_desc_validate(&back) == 18,
+        "CM_EN in a 128-byte ring gives rule %u", eu_desc_validate(&back));
+
+  static const struct {
+    unsigned field, value, rule;
+  } bad[] = {{0, 0, 18}, {1, 0, 19}, {2, 0, 20}, {2, 9, 20}, {2, 15, 20}, {3, 3, 20},
+             {4, 8, 21}, {5, 4, 21}, {6, 8, 21}, {7, 0, 22}, {7, 1, 0},  {8, 0, 0},
+             {9, 0, 17}, {10, 0, 0}, {2, 1, 0},  {2, 8, 0},   {3, 1, 0},  {3, 0, 0}};
+  for (unsigned i = 0; i < sizeof(bad) / sizeof(bad[0]); i++) {
+    eu_desc_t t = d;
+    switch (bad[i].field) {
+      case 0: t.desc_size = EU_DESC_SIZE_SMALL; t.pass = EU_PASS_DOPPLER; t.dcfar = t.rcfar; break;
+      case 1: t.pass = EU_PASS_DOPPLER; t.dcfar = t.rcfar; t.cm_wlog2 = 0; break;
+      case 2: t.cm_wlog2 = bad[i].value; break;
+      case 3: t.cm_comb = bad[i].value; break;
+      case 4: t.cm_in_base += bad[i].value; break;
+      case 5: t.cm_out_base += bad[i].value; break;
+      case 6: t.cm_row_stride += 8; break;
+      case 7: t.cm_row_stride = 8 * t.range_count - 16 * (1 - bad[i].value); break;
+      /* every clutter-map word is ignored without CM_EN */
+      case 8: t.cm_en = 0; t.cm_wlog2 = 0; t.cm_comb = 3; t.cm_in_base = 4; t.cm_row_stride = 8; t.desc_size = EU_DESC_SIZE_SMALL; break;
+      case 9: t.ang_en = 1; t.a_log2 = 3; t.rows = 1; t.tbl_base = 8; t.cm_wlog2 = 0; break;
+      default: t.pass = EU_PASS_BOTH; t.dcfar = t.rcfar; t.chan = 1; break;
+    }
+    CHECK(eu_desc_validate(&t) == bad[i].rule, "clutter-map validation case %u gives rule %u, expected %u",
+          i, eu_desc_validate(&t), bad[i].rule);
+  }
+}
+
+/* ---------------------------------------------------------------------------
+ * Clutter-map job
+ * --------------------------------------------------------------------------- */
+
+#define CM_TEST_CELLS (32 * 40)
+
+typedef struct {
+  uint64_t rd_lo, rd_hi, wr_lo, wr_hi;
+  unsigned reads, writes, order_bad, rec_before;
+  int      rows_read[32], rows_written[32];
+  const eu_desc_t *d;
+} cm_trace_t;
+
+static void cm_trace(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
+                     uint32_t index) {
+  cm_trace_t      *t = arg;
+  const eu_desc_t *d = t->d;
+  uint64_t         span, bytes;
+  if (tag != EU_ACC_CM_RD && tag != EU_ACC_CM_WR) return;
+  eu_cm_row_span(d, index, tag == EU_ACC_CM_WR, &span, &bytes);
+  if (len != 8 || addr < span || addr + len > span + bytes || write != (tag == EU_ACC_CM_WR))
+    t->order_bad++;
+  if (tag == EU_ACC_CM_RD) {
+    if (t->writes) t->order_bad++;
+    t->reads++;
+    t->rows_read[index & 31]++;
+  } else {
+    t->writes++;
+    t->rows_written[index & 31]++;
+  }
+}
+
+/* Record cells (k, r) of a finished job as a bit per cell */
+static void cm_record_cells(const eu_mem_t *mem, const eu_desc_t *d, const eu_job_res_t *res,
+                            uint8_t *cell) {
+  memset(cell, 0, CM_TEST_CELLS);
+  for (uint32_t n = 0; n < res->records; n++) {
+    uint32_t w0 = eu_mem_rd32(mem, d->rec_base + 16ull * n);
+    unsigned r  = EU_REC_RANGE(w0) - d->range_start, k = EU_REC_DOPPLER(w0);
+    if (r < d->range_count && k < 32) cell[k * d->range_count + r] = 1;
+  }
+}
+
+static eu_mem_t *cm_run(const eu_mem_t *init, const eu_desc_t *d, eu_job_res_t *res,
+                        cm_trace_t *trace) {
+  eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+  uint32_t  w[EU_DESC_WORDS_LARGE];
+  eu_mem_copy(mem, init);
+  eu_desc_encode(d, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x3000 + 4 * i, w[i]);
+  memset(trace, 0, sizeof(*trace));
+  trace->d = d;
+  eu_model_job_size(mem, 0x3000, d->desc_size, EU_PASS_BOTH, res, cm_trace, trace);
+  return mem;
+}
+
+static void test_cm_job(void) {
+  eu_desc_t    d = cm_desc();
+  eu_scene_t   scene;
+  eu_rng_t     rng;
+  eu_job_res_t res, plain_res;
+  cm_trace_t   tr;
+  unsigned     dn = 32, r = d.range_count;
+  uint8_t      plain[CM_TEST_CELLS], cells[CM_TEST_CELLS], flag[CM_TEST_CELLS];
+  uint64_t     in_word[CM_TEST_CELLS];
+  uint32_t     power[CM_TEST_CELLS];
+
+  /* power map with targets, and an in map around its mean with a few odd words */
+  eu_mem_t *init = eu_mem_new(EU_FILL_PATTERN);
+  eu_rng_seed(&rng, 47);
+  eu_scene_init(&scene, 1000.0);
+  eu_scene_random(&scene, &rng, d.range_start, d.range_start + r, dn, 12, 4000.0, 40000.0);
+  eu_gen_power_map(init, &rng, &d, d.range_start, d.range_start + r, &scene, 0.3, 0, 0);
+  for (unsigned k = 0; k < dn; k++) {
+    for (unsigned i = 0; i < r; i++) {
+      unsigned n    = k * r + i;
+      uint64_t word = (uint64_t)(1000.0 * (0.25 + 2.0 * eu_rng_uniform(&rng)) * 4294967296.0);
+      if (n % 97 == 5) word = 0;
+      if (n % 89 == 7) word |= 1ull << 63;
+      if (n % 83 == 11) word = eu_rng_below(&rng, 1u << 15);
+      eu_cm_set_word(init, d.cm_in_base, d.cm_row_stride, k, d.range_start + i, word);
+      in_word[n] = word;
+      power[n]   = eu_mem_rd32(init, d.pm_base + (uint64_t)k * d.pm_row_stride + 4ull * (d.range_start + i)) &
+                 0x7FFFFFFFu;
+      flag[n] = (uint8_t)cm_decide_wide(word & EU_CM_MU_MASK, power[n], d.cm_m, d.cm_e);
+    }
+  }
+
+  /* release 1.0 decisions, from the same descriptor without CM_EN */
+  eu_desc_t off = d;
+  off.cm_en     = 0;
+  eu_mem_t *mem = cm_run(init, &off, &plain_res, &tr);
+  cm_record_cells(mem, &off, &plain_res, plain);
+  CHECK(plain_res.rule == 0 && plain_res.records > 10 && tr.reads == 0 && tr.writes == 0,
+        "plain job: rule %u, %u records, %u map reads, %u map writes", plain_res.rule,
+        plain_res.records, tr.reads, tr.writes);
+  eu_mem_free(mem);
+
+  for (unsigned mode = 0; mode < 5; mode++) {
+    eu_desc_t t = d;
+    if (mode < 3) t.cm_comb = mode;
+    if (mode == 3) t.cm_init = 1;
+    if (mode == 4) t.cm_out_base = t.cm_in_base;
+    mem = cm_run(init, &t, &res, &tr);
+    cm_record_cells(mem, &t, &res, cells);
+
+    /* records against the combination of the two flag sets */
+    unsigned wrong = 0, cm_passes = 0;
+    for (unsigned n = 0; n < dn * r; n++) {
+      int expect = flag[n];
+      if (t.cm_init) expect = plain[n];
+      else if (t.cm_comb == EU_CM_COMB_AND) expect = plain[n] && flag[n];
+      else if (t.cm_comb == EU_CM_COMB_OR) expect = plain[n] || flag[n];
+      wrong += cells[n] != expect;
+      cm_passes += flag[n];
+    }
+    CHECK(res.rule == 0 && wrong == 0 && res.records > 0 && cm_passes > 10 && cm_passes < dn * r / 2,
+          "clutter-map job %u: rule %u, %u records, %u cells differ, %u pass the map test", mode,
+          res.rule, res.records, wrong, cm_passes);
+
+    /* out map words, exact and with bit 63 clear */
+    unsigned bad_words = 0;
+    for (unsigned k = 0; k < dn; k++) {
+      for (unsigned i = 0; i < r; i++) {
+        unsigned n    = k * r + i;
+        uint64_t word = eu_cm_word(mem, t.cm_out_base, t.cm_row_stride, k, t.range_start + i);
+        uint64_t mu   = in_word[n] & EU_CM_MU_MASK;
+        __int128 diff = ((__int128)power[n] << 32) - (__int128)mu;
+        __int128 next = t.cm_init ? (__int128)power[n] << 32 : (__int128)mu + (diff >> t.cm_wlog2);
+        bad_words += word != (uint64_t)next;
+      }
+    }
+    CHECK(bad_words == 0, "clutter-map job %u: %u out map words differ", mode, bad_words);
+
+    /* one read of every in map word before any write, one write of every out map word */
+    unsigned rows_ok = 1;
+    for (unsigned k = 0; k < dn; k++)
+      rows_ok &= tr.rows_written[k] == (int)r && tr.rows_read[k] == (t.cm_init ? 0 : (int)r);
+    CHECK(rows_ok && tr.order_bad == 0 && tr.writes == dn * r && tr.reads == (t.cm_init ? 0 : dn * r),
+          "clutter-map job %u: %u reads, %u writes, %u outside the row spans or out of order", mode,
+          tr.reads, tr.writes, tr.order_bad);
+
+    /* nothing else of either map changes: bytes around each row and in the gaps */
+    unsigned stray = 0;
+    for (unsigned k = 0; k < dn; k++) {
+      uint64_t span, bytes;
+      eu_cm_row_span(&t, k, 1, &span, &bytes);
+      for (uint64_t a = span - 64; a < span + bytes + 64; a++) {
+        int inside = a >= span && a < span + bytes;
+        if (!inside && eu_mem_rd8(mem, a) != eu_mem_rd8(init, a)) stray++;
+      }
+    }
+    CHECK(stray == 0, "clutter-map job %u: %u bytes written next to the out map rows", mode, stray);
+    eu_mem_free(mem);
+  }
+
+  /* no data access at all for CM_EN in a 128-byte ring */
+  eu_desc_t small = d;
+  small.desc_size = EU_DESC_SIZE_SMALL;
+  unsigned  beats[2] = {0, 0};
+  eu_mem_t *img      = eu_mem_new(EU_FILL_PATTERN);
+  uint32_t  w[EU_DESC_WORDS_LARGE];
+  eu_mem_copy(img, init);
+  eu_desc_encode(&small, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS; i++) eu_mem_wr32(img, 0x3000 + 4 * i, w[i]);
+  eu_model_job_size(img, 0x3000, EU_DESC_SIZE_SMALL, EU_PASS_BOTH, &res, count_fetch, beats);
+  CHECK(res.rule == 18 && beats[0] == 6 && beats[1] == 0,
+        "CM_EN in a 128-byte ring: rule %u, %u fetch beats, %u other accesses", res.rule, beats[0],
+        beats[1]);
+  eu_mem_free(img);
+  eu_mem_free(init);
+}
+
+/* Steady-state map: every cell of the computed range, mean near the cell mean
+ * and spread near the closed form's, sqrt(w / (2 - w)) of the mean */
+static void test_cm_steady(void) {
+  eu_desc_t d   = cm_desc();
+  eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+  eu_rng_t  rng;
+  double    sum = 0.0, squares = 0.0, mean = 4096.0;
+  unsigned  cells = 0, stray = 0;
+
+  eu_rng_seed(&rng, 53);
+  eu_mc_cm_map(mem, &rng, &d, d.cm_in_base, mean);
+  for (unsigned k = 0; k < 32; k++) {
+    uint64_t span, bytes;
+    eu_cm_row_span(&d, k, 0, &span, &bytes);
+    for (uint64_t a = span - 16; a < span; a++) stray += eu_mem_rd8(mem, a) != eu_mem_fill_byte(mem, a);
+    for (uint64_t a = span + bytes; a < span + bytes + 16; a++)
+      stray += eu_mem_rd8(mem, a) != eu_mem_fill_byte(mem, a);
+    for (unsigned r = d.range_start; r < d.range_start + d.range_count; r++) {
+      uint64_t word = eu_cm_word(mem, d.cm_in_base, d.cm_row_stride, k, r);
+      double   mu   = ldexp((double)word, -32) / mean;
+      sum += mu;
+      squares += mu * mu;
+      cells++;
+      stray += (word >> 63) != 0;
+    }
+  }
+  double avg = sum / cells, spread = sqrt(squares / cells - avg * avg);
+  double w   = 1.0 / 8.0, expect = sqrt(w / (2.0 - w));
+  CHECK(stray == 0 && fabs(avg - 1.0) < 0.05 && fabs(spread / expect - 1.0) < 0.1,
+        "steady-state map: mean %.4f, spread %.4f against %.4f, %u stray bytes or words", avg,
+        spread, expect, stray);
+  eu_mem_free(mem);
+}
+
+/* A scene across frames through CM jobs with alternating maps, from CM_INIT:
+ * the mover is found in every frame, the edge and the risen cell are learned,
+ * and false alarms stay rare once the map has settled. The generator spreads
+ * the mover into its eight neighbours at a fifth of its power, so those count
+ * as hits and not as false alarms. */
+static void test_cm_frames(void) {
+  eu_desc_t    d = cm_desc();
+  eu_frames_t  frames;
+  eu_rng_t     rng;
+  eu_job_res_t res;
+  cm_trace_t   tr;
+  uint8_t      cells[CM_TEST_CELLS];
+  unsigned     dn = 32, r = d.range_count, last = 60, rise = 30;
+  unsigned     missed = 0, alarms = 0, rise_hits = 0, rise_late = 0;
+  uint64_t     maps[2] = {d.cm_in_base, d.cm_out_base};
+  eu_mem_t    *mem = eu_mem_new(EU_FILL_PATTERN);
+
+  d.cm_m = EU_CM_FALSE_ALARM_M;
+  d.cm_e = EU_CM_FALSE_ALARM_E;
+  eu_frames_init(&frames, 1000.0);
+  eu_frames_edge(&frames, 120, 20.0);
+  eu_frames_mover(&frames, 104, 3, 0.5, 2, 1000000.0);
+  eu_frames_rise(&frames, 110, 20, rise, 1000.0);
+  eu_rng_seed(&rng, 59);
+
+  for (unsigned f = 0; f < last; f++) {
+    eu_desc_t t    = d;
+    t.cm_init      = f == 0;
+    t.cm_in_base   = maps[(f + 1) % 2];
+    t.cm_out_base  = maps[f % 2];
+    eu_gen_frame_power_map(mem, &rng, &t, t.range_start, t.range_start + r, &frames, f, 0.0, 0, 0);
+    eu_mem_t *out = cm_run(mem, &t, &res, &tr);
+    eu_mem_copy(mem, out);
+    eu_mem_free(out);
+    cm_record_cells(mem, &t, &res, cells);
+
+    unsigned mr, mk;
+    eu_frames_mover_cell(&frames, f, dn, &mr, &mk);
+    unsigned mover = mk * r + (mr - t.range_start), riser = 20 * r + 10;
+    if (f == 0) continue;
+    missed += !cells[mover];
+    if (f == rise) rise_hits += cells[riser];
+    if (f >= rise + 25) rise_late += cells[riser];
+    for (unsigned n = 0; f >= 25 && n < dn * r; n++) {
+      int dk = (int)(n / r) - (int)mk, dr = (int)(n % r) - (int)(mover % r);
+      int near = (abs(dk) <= 1 || abs(dk) == (int)dn - 1) && abs(dr) <= 1;
+      alarms += cells[n] && !near && n != riser;
+    }
+  }
+
+  /* map words of the edge beyond the mover's reach and of the risen cell against their means */
+  double edge = 0.0;
+  for (unsigned k = 0; k < dn; k++)
+    for (unsigned i = 136; i < 140; i++)
+      edge += ldexp((double)eu_cm_word(mem, maps[(last - 1) % 2], d.cm_row_stride, k, i), -32);
+  edge /= dn * 4 * 20000.0;
+  double risen = ldexp((double)eu_cm_word(mem, maps[(last - 1) % 2], d.cm_row_stride, 20, 110), -32) /
+                 1001000.0;
+
+  CHECK(missed == 0 && rise_hits == 1 && rise_late == 0 && alarms <= 15 && fabs(edge - 1.0) < 0.1 &&
+            risen > 0.5 && risen < 2.0,
+        "clutter-map frames: mover missed %u times, rise found %u, %u late hits, %u false alarms, "
+        "edge map %.3f and risen cell %.3f of their means",
+        missed, rise_hits, rise_late, alarms, edge, risen);
+  printf("clutter-map frames: %u false alarms in %u settled cells, edge map %.3f, risen cell %.3f\n",
+         alarms, (last - 25) * dn * r, edge, risen);
+  eu_mem_free(mem);
+}
+
+/* Frames of a scene as a cube: after the Doppler pass the mover peaks in its
+ * own cell in each frame, and the clutter cell is loud only from its frame on */
+static void test_cm_frame_cube(void) {
+  eu_desc_t    d = cm_desc();
+  eu_frames_t  frames;
+  eu_rng_t     rng;
+  eu_job_res_t res;
+  uint32_t     w[EU_DESC_WORDS_LARGE];
+  unsigned     dn = 32, wrong = 0;
+  double       clutter[3];
+
+  d.pass              = EU_PASS_DOPPLER;
+  d.chan              = 2;
+  d.stage_scale       = 0x1F;
+  d.nci_shift         = 2;
+  d.dcfar             = (eu_cfar_cfg_t){8, 2, 0, EU_MODE_CA, 1, 49152, 11};
+  d.cube_base         = 0x0300000000ull;
+  d.cube_chirp_stride = 0x1000;
+  d.cube_chan_stride  = 0x40000;
+  d.dc_base           = 0x0400000000ull;
+  d.dc_range_stride   = 0x100;
+  d.dc_chan_stride    = 0x40000;
+  d.win_base          = 0x0500000000ull;
+  d.cm_en             = 0;
+
+  eu_frames_init(&frames, 100.0);
+  eu_frames_mover(&frames, 104, 3, 1, -5, 3000.0);
+  eu_frames_rise(&frames, 110, 20, 1, 1000.0);
+  eu_rng_seed(&rng, 61);
+
+  for (unsigned f = 0; f < 3; f++) {
+    eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+    eu_gen_window(mem, d.win_base, dn, EU_WIN_RECT);
+    eu_gen_frame_cube(mem, &rng, &d, d.range_start, d.range_start + d.range_count, &frames, f);
+    eu_desc_encode(&d, w);
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x3000 + 4 * i, w[i]);
+    eu_model_job_size(mem, 0x3000, d.desc_size, EU_PASS_BOTH, &res, NULL, NULL);
+
+    unsigned mr, mk, best = 0;
+    double   sum = 0.0;
+    eu_frames_mover_cell(&frames, f, dn, &mr, &mk);
+    for (unsigned k = 0; k < dn; k++) {
+      uint32_t x  = eu_mem_rd32(mem, d.pm_base + (uint64_t)k * d.pm_row_stride + 4ull * mr) & 0x7FFFFFFFu;
+      uint32_t xb = eu_mem_rd32(mem, d.pm_base + (uint64_t)best * d.pm_row_stride + 4ull * mr) & 0x7FFFFFFFu;
+      if (x > xb) best = k;
+      sum += eu_mem_rd32(mem, d.pm_base + (uint64_t)k * d.pm_row_stride + 4ull * 130) & 0x7FFFFFFFu;
+    }
+    wrong += res.rule != 0 || best != mk;
+    clutter[f] = (eu_mem_rd32(mem, d.pm_base + 20ull * d.pm_row_stride + 4ull * 110) & 0x7FFFFFFFu) /
+                 (sum / dn);
+    eu_mem_free(mem);
+  }
+  CHECK(wrong == 0 && clutter[0] < 20.0 && clutter[1] > 50.0 && clutter[2] > 50.0,
+        "scene frames as cubes: %u frames without the mover at its cell, clutter cell at %.1f, "
+        "%.1f and %.1f of the noise",
+        wrong, clutter[0], clutter[1], clutter[2]);
+}
+
+/* ===========================================================================
  * Cases, expected image and comparison
  * =========================================================================== */
 
@@ -1034,6 +1610,13 @@ int main(int argc, char **argv) {
   test_arith();
   test_fft();
   test_cfar();
+  test_cm_update();
+  test_cm_decide();
+  test_cm_desc();
+  test_cm_job();
+  test_cm_steady();
+  test_cm_frames();
+  test_cm_frame_cube();
   test_ang_desc();
   test_ang_targets();
   test_ang_input();
