@@ -555,11 +555,6 @@ package eu_pkg;
   localparam int unsigned BankCm     = 18;  // clutter-map prefetch queue
   localparam int unsigned CmBanks    = 8;   // banks 18 to 25 belong to eu_cm
 
-  // Banks 18 to 25 are reserved for the clutter-map prefetch queue and are
-  // tied off at the top level until that unit exists.
-  localparam int unsigned BankCm     = 18;
-  localparam int unsigned CmBanks    = 8;
-
   typedef struct packed {
     logic                 req;
     logic                 we;
