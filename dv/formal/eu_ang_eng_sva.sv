@@ -6,9 +6,10 @@
 // engine makes up to four accesses a cycle: the upper and lower reads of an
 // operation and the two writes of a butterfly result. Both words of a
 // butterfly, read or written, must fall in different banks of their pair,
-// and no bank may be requested twice, so the banks requested are exactly
-// the banks of the accesses. The operation words, the issue register and
-// the output tail are internal signals.
+// and no bank may be requested twice. The engine drives its requests from
+// registers, so the accesses are taken a cycle ahead (the operation formed
+// and the result one stage before the output tail) and the banks requested
+// in the next cycle must be exactly theirs, unless a flush came between.
 
 module eu_ang_eng_sva
   import eu_pkg::*;
@@ -18,22 +19,21 @@ module eu_ang_eng_sva
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
+    input logic                     flush_i,
     // operation formed this cycle
+    input logic                     op_read_i,
     input logic                     op_bfly_i,
+    input logic      [   PairW-1:0] op_src_i,
+    input logic                     op_upper_odd_i,
     input logic      [   WordW-1:0] read_p_i,
     input logic      [   WordW-1:0] read_q_i,
-    // bank requests of the reads formed last cycle
-    input logic                     issue_read_i,
-    input logic                     issue_bfly_i,
-    input logic      [   PairW-1:0] issue_src_i,
-    input logic                     issue_upper_odd_i,
-    // butterfly results
-    input logic                     out_valid_i,
-    input logic                     out_write0_i,
-    input logic                     out_write1_i,
-    input logic      [   PairW-1:0] out_dst_i,
-    input logic      [   WordW-1:0] out_word0_i,
-    input logic      [   WordW-1:0] out_word1_i,
+    // butterfly results one stage before the output
+    input logic                     next_valid_i,
+    input logic                     next_write0_i,
+    input logic                     next_write1_i,
+    input logic      [   PairW-1:0] next_dst_i,
+    input logic      [   WordW-1:0] next_word0_i,
+    input logic      [   WordW-1:0] next_word1_i,
     // requests as driven
     input bank_req_t [AngBanks-1:0] bank_req_i
 );
@@ -54,52 +54,77 @@ module eu_ang_eng_sva
     return BankScr + 2 * int'(pair);
   endfunction
 
-  logic                            upper_bank;
-  logic                            lower_bank;
   logic [AngBanks-1:0][CountW-1:0] uses;
-  logic [AngBanks-1:0]             twice;
-  logic                            pairs_known;
+  logic [AngBanks-1:0]             accessed_d;
+  logic [AngBanks-1:0]             twice_d;
+  logic                            pairs_known_d;
+  logic                            write_split_d;
 
   // the lower word of a read takes the other bank of the pair
-  assign upper_bank = issue_upper_odd_i;
-  assign lower_bank = !issue_upper_odd_i;
-
   always_comb begin
     uses = '0;
-    if (issue_read_i) begin
-      uses[first_bank(issue_src_i)+int'(upper_bank)] += 1'b1;
+    if (op_read_i) begin
+      uses[first_bank(op_src_i)+int'(op_upper_odd_i)] += 1'b1;
     end
-    if (issue_bfly_i) begin
-      uses[first_bank(issue_src_i)+int'(lower_bank)] += 1'b1;
+    if (op_bfly_i) begin
+      uses[first_bank(op_src_i)+int'(!op_upper_odd_i)] += 1'b1;
     end
-    if (out_valid_i && out_write0_i) begin
-      uses[first_bank(out_dst_i)+int'(^out_word0_i)] += 1'b1;
+    if (next_valid_i && next_write0_i) begin
+      uses[first_bank(next_dst_i)+int'(^next_word0_i)] += 1'b1;
     end
-    if (out_valid_i && out_write1_i) begin
-      uses[first_bank(out_dst_i)+int'(^out_word1_i)] += 1'b1;
+    if (next_valid_i && next_write1_i) begin
+      uses[first_bank(next_dst_i)+int'(^next_word1_i)] += 1'b1;
     end
     for (int bank = 0; bank < AngBanks; bank++) begin
-      twice[bank] = uses[bank] > CountW'(1);
+      twice_d[bank]    = uses[bank] > CountW'(1);
+      accessed_d[bank] = (uses[bank] != '0);
     end
   end
 
-  assign pairs_known = (!issue_read_i || (int'(issue_src_i) < Pairs))
-                    && (!(out_valid_i && (out_write0_i || out_write1_i)) || (int'(out_dst_i) < Pairs));
+  assign pairs_known_d = (!op_read_i || (int'(op_src_i) < Pairs))
+                      && (!(next_valid_i && (next_write0_i || next_write1_i))
+                          || (int'(next_dst_i) < Pairs));
+  assign write_split_d = !(next_valid_i && next_write1_i) || (!next_write0_i)
+                      || ((^next_word0_i) != (^next_word1_i));
+
+  // accesses of the next cycle
+  logic [AngBanks-1:0] accessed_q;
+  logic [AngBanks-1:0] twice_q;
+  logic                pairs_known_q;
+  logic                write_split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accessed_q    <= '0;
+      twice_q       <= '0;
+      pairs_known_q <= 1'b1;
+      write_split_q <= 1'b1;
+    end else if (flush_i) begin
+      accessed_q    <= '0;
+      twice_q       <= '0;
+      pairs_known_q <= 1'b1;
+      write_split_q <= 1'b1;
+    end else begin
+      accessed_q    <= accessed_d;
+      twice_q       <= twice_d;
+      pairs_known_q <= pairs_known_d;
+      write_split_q <= write_split_d;
+    end
+  end
 
   logic [AngBanks-1:0] requested;
-  logic [AngBanks-1:0] accessed;
 
   for (genvar bank = 0; bank < AngBanks; bank++) begin : gen_bank
     assign requested[bank] = bank_req_i[bank].req;
-    assign accessed[bank]  = (uses[bank] != '0);
   end
 
   logic read_split;
   logic write_split;
+  logic pairs_known;
 
-  assign read_split = !op_bfly_i || ((^read_p_i) != (^read_q_i));
-  assign write_split = !(out_valid_i && out_write1_i) || (!out_write0_i)
-                    || ((^out_word0_i) != (^out_word1_i));
+  assign read_split  = !op_bfly_i || ((^read_p_i) != (^read_q_i));
+  assign write_split = write_split_q;
+  assign pairs_known = pairs_known_q;
 
   // ===========================================================================
   // Properties
@@ -114,7 +139,8 @@ module eu_ang_eng_sva
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       eng_banks :
-      assert (read_split && write_split && pairs_known && (twice == '0) && (requested == accessed));
+      assert (read_split && write_split && pairs_known && (twice_q == '0) &&
+              (requested == accessed_q));
     end
   end
 
@@ -126,15 +152,15 @@ module eu_ang_eng_sva
 
   eng_banks_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pairs_known)
-  else $error("%m: eng_banks_pair, source %0d destination %0d", issue_src_i, out_dst_i);
+  else $error("%m: eng_banks_pair, pair out of range");
 
   eng_banks_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) twice == '0)
-  else $error("%m: eng_banks_once, banks %h requested twice", twice);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) twice_q == '0)
+  else $error("%m: eng_banks_once, banks %h requested twice", twice_q);
 
   eng_banks_driven :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) requested == accessed)
-  else $error("%m: eng_banks_driven, requested %h for accesses %h", requested, accessed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) requested == accessed_q)
+  else $error("%m: eng_banks_driven, requested %h for accesses %h", requested, accessed_q);
 
 `endif
 
@@ -144,20 +170,20 @@ bind eu_ang_eng eu_ang_eng_sva #(
     .WordW(WordW),
     .PairW(PairW)
 ) u_eng_sva (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .op_bfly_i        (op_read.bfly),
-    .read_p_i         (read_p),
-    .read_q_i         (read_q),
-    .issue_read_i     (issue_read),
-    .issue_bfly_i     (issue_bfly),
-    .issue_src_i      (issue_q.src),
-    .issue_upper_odd_i(issue_q.upper_odd),
-    .out_valid_i      (out_tail.valid),
-    .out_write0_i     (out_tail.write0),
-    .out_write1_i     (out_tail.write1),
-    .out_dst_i        (out_tail.dst),
-    .out_word0_i      (out_tail.word0),
-    .out_word1_i      (out_tail.word1),
-    .bank_req_i       (bank_req_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (flush_i),
+    .op_read_i     (op_read.read),
+    .op_bfly_i     (op_read.bfly),
+    .op_src_i      (op_read.src),
+    .op_upper_odd_i(op_read.upper_odd),
+    .read_p_i      (read_p),
+    .read_q_i      (read_q),
+    .next_valid_i  (next_tail.valid),
+    .next_write0_i (next_tail.write0),
+    .next_write1_i (next_tail.write1),
+    .next_dst_i    (next_tail.dst),
+    .next_word0_i  (next_tail.word0),
+    .next_word1_i  (next_tail.word1),
+    .bank_req_i    (bank_req_o)
 );

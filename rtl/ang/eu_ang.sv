@@ -155,10 +155,14 @@ module eu_ang
   // ===========================================================================
 
   // The input path owns the table banks and writes the grid pairs it holds,
-  // the engine reads the grid pairs it holds and owns the scratch pairs. An
-  // idle request is all zero, so the two request vectors are merged by OR.
+  // the engine reads the grid pairs it holds and owns the scratch pairs.
+  // Both build each request as a one-hot select among their own flops with
+  // idle requests all zero, so the grid banks merge the two by OR and stay
+  // one select deep.
   for (genvar bank = 0; bank < AngBanks; bank++) begin : gen_bank
-    if (bank < InBanks) begin : gen_shared
+    if (bank < BankGrid) begin : gen_table
+      assign bank_req_o[bank] = in_req[bank];
+    end else if (bank < InBanks) begin : gen_grid
       assign bank_req_o[bank] = in_req[bank] | eng_req[bank];
     end else begin : gen_engine
       assign bank_req_o[bank] = eng_req[bank];
@@ -200,6 +204,10 @@ module eu_ang
   logic unused_cfg;
   assign unused_cfg = ^cfg_i;
 
+  // The engine never requests a table bank.
+  logic unused_eng_table;
+  assign unused_eng_table = ^eng_req[BankTable+:TableBanks];
+
 `ifndef SYNTHESIS
 
   logic [AngBanks-1:0] in_active;
@@ -223,8 +231,9 @@ module eu_ang
   `EU_ASSERT_STABLE_HS(res_stable, res_valid_o, res_ready_i || flush_i, res_o)
   `EU_ASSERT_KNOWN(res_ready_known, res_ready_i)
 
-  for (genvar bank = 0; bank < InBanks; bank++) begin : gen_idle_zero
+  for (genvar bank = BankGrid; bank < InBanks; bank++) begin : gen_idle_zero
     `EU_ASSERT(in_idle_zero, !in_req[bank].req |-> in_req[bank] == '0)
+    `EU_ASSERT(eng_idle_zero, !eng_req[bank].req |-> eng_req[bank] == '0)
   end
 
   // ===========================================================================

@@ -524,55 +524,123 @@ module eu_ang_eng
 
   assign pipe_busy = tail_valid_q != '0;
 
+  // The write side of a result follows from the state, which holds while
+  // the pipeline is busy, so it is formed a stage early for the bank
+  // requests as well.
+  op_tail_t tail_view[Latency-1:Latency];
+
   always_comb begin
-    out_tail        = '0;
-    out_tail.valid  = tail_valid_q[Latency];
-    out_tail.write0 = tail_q[Latency].write0;
-    out_tail.word0  = tail_q[Latency].word0;
-    out_tail.prev   = tail_q[Latency].prev;
-    out_tail.next   = tail_q[Latency].next;
-    out_tail.first  = tail_q[Latency].first;
-    out_tail.last   = tail_q[Latency].last;
-    out_tail.single = (state_q == StSelQ);
-    out_tail.dst    = PairZ;
-    if (state_q inside {StAz, StEl}) begin
-      out_tail.write1 = 1'b1;
-      out_tail.dst    = PairW'(stage_q[0]);
-      out_tail.word1  = tail_q[Latency].word0 | WordW'(stage_bit);
-      out_tail.stream = (stage_q == run_last_stage);
+    for (int d = Latency - 1; d <= Latency; d++) begin
+      tail_view[d]        = '0;
+      tail_view[d].valid  = tail_valid_q[d];
+      tail_view[d].write0 = tail_q[d].write0;
+      tail_view[d].word0  = tail_q[d].word0;
+      tail_view[d].prev   = tail_q[d].prev;
+      tail_view[d].next   = tail_q[d].next;
+      tail_view[d].first  = tail_q[d].first;
+      tail_view[d].last   = tail_q[d].last;
+      tail_view[d].single = (state_q == StSelQ);
+      tail_view[d].dst    = PairZ;
+      if (state_q inside {StAz, StEl}) begin
+        tail_view[d].write1 = 1'b1;
+        tail_view[d].dst    = PairW'(stage_q[0]);
+        tail_view[d].word1  = tail_q[d].word0 | WordW'(stage_bit);
+        tail_view[d].stream = (stage_q == run_last_stage);
+      end
     end
   end
+
+  assign out_tail = tail_view[Latency];
 
   // ===========================================================================
   // Bank requests
   // ===========================================================================
 
-  cplx_t out0;
-  cplx_t out1;
-  logic  issue_read;
-  logic  issue_bfly;
+  // Each access gets a one-hot bank select in the cycle before it reaches
+  // the banks, so every request field is a select among flops. The reads
+  // take their rows from issue_q, the writes from the output tail.
 
+  op_tail_t                           next_tail;
+  logic     [AngBanks-1:0]            upper_sel_d;
+  logic     [AngBanks-1:0]            lower_sel_d;
+  logic     [AngBanks-1:0]            write0_sel_d;
+  logic     [AngBanks-1:0]            write1_sel_d;
+  logic     [AngBanks-1:0]            upper_sel_q;
+  logic     [AngBanks-1:0]            lower_sel_q;
+  logic     [AngBanks-1:0]            write0_sel_q;
+  logic     [AngBanks-1:0]            write1_sel_q;
+  logic     [LoanRowW-1:0]            write1_addr_q;
+  logic     [LoanRowW-1:0]            write0_addr;
+  cplx_t                              out0;
+  cplx_t                              out1;
+  logic                               issue_read;
+  logic                               issue_bfly;
+
+  assign next_tail  = tail_view[Latency-1];
   assign issue_read = read_en_q[1];
   assign issue_bfly = read_en_q[0];
 
   always_comb begin
-    bank_req_o = '0;
-    if (issue_read) begin
-      bank_req_o[pair_base(issue_q.src)+int'(issue_q.upper_odd)] = '{
-          req: 1'b1, we: 1'b0, addr: issue_q.upper_addr, wdata: '0};
+    upper_sel_d  = '0;
+    lower_sel_d  = '0;
+    write0_sel_d = '0;
+    write1_sel_d = '0;
+    if (op_read.read) begin
+      upper_sel_d[pair_base(op_read.src)+int'(op_read.upper_odd)] = 1'b1;
     end
-    if (issue_bfly) begin
-      bank_req_o[pair_base(issue_q.src)+int'(!issue_q.upper_odd)] = '{
-          req: 1'b1, we: 1'b0, addr: issue_q.lower_addr, wdata: '0};
+    if (op_read.bfly) begin
+      lower_sel_d[pair_base(op_read.src)+int'(!op_read.upper_odd)] = 1'b1;
     end
-    if (out_tail.valid && out_tail.write0) begin
-      bank_req_o[pair_base(out_tail.dst)+int'(word_bank(out_tail.word0))] = '{
-          req: 1'b1, we: 1'b1, addr: word_addr(out_tail.word0), wdata: out0};
+    if (next_tail.valid && next_tail.write0) begin
+      write0_sel_d[pair_base(next_tail.dst)+int'(word_bank(next_tail.word0))] = 1'b1;
     end
-    if (out_tail.valid && out_tail.write1) begin
-      bank_req_o[pair_base(out_tail.dst)+int'(word_bank(out_tail.word1))] = '{
-          req: 1'b1, we: 1'b1, addr: word_addr(out_tail.word1), wdata: out1};
+    if (next_tail.valid && next_tail.write1) begin
+      write1_sel_d[pair_base(next_tail.dst)+int'(word_bank(next_tail.word1))] = 1'b1;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upper_sel_q  <= '0;
+      lower_sel_q  <= '0;
+      write0_sel_q <= '0;
+      write1_sel_q <= '0;
+    end else if (flush_i) begin
+      upper_sel_q  <= '0;
+      lower_sel_q  <= '0;
+      write0_sel_q <= '0;
+      write1_sel_q <= '0;
+    end else begin
+      upper_sel_q  <= upper_sel_d;
+      lower_sel_q  <= lower_sel_d;
+      write0_sel_q <= write0_sel_d;
+      write1_sel_q <= write1_sel_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write1_addr_q <= word_addr(next_tail.word1);
+  end
+
+  assign write0_addr = word_addr(tail_q[Latency].word0);
+
+  // The power tag of the early view is not needed. The read enables and the
+  // write side of the output tail remain for the bank checks only.
+  logic unused_tail;
+  assign unused_tail = ^{next_tail.stream, next_tail.single, next_tail.prev, next_tail.next,
+                         next_tail.first, next_tail.last, issue_read, issue_bfly, out_tail.write0,
+                         out_tail.write1, out_tail.dst};
+
+  for (genvar bank = 0; bank < AngBanks; bank++) begin : gen_req
+    assign bank_req_o[bank].req = upper_sel_q[bank] || lower_sel_q[bank] ||
+                                  write0_sel_q[bank] || write1_sel_q[bank];
+    assign bank_req_o[bank].we = write0_sel_q[bank] || write1_sel_q[bank];
+    assign bank_req_o[bank].addr = ({LoanRowW{upper_sel_q[bank]}} & issue_q.upper_addr) |
+                                   ({LoanRowW{lower_sel_q[bank]}} & issue_q.lower_addr) |
+                                   ({LoanRowW{write0_sel_q[bank]}} & write0_addr) |
+                                   ({LoanRowW{write1_sel_q[bank]}} & write1_addr_q);
+    assign bank_req_o[bank].wdata = ({LoanWordW{write0_sel_q[bank]}} & out0) |
+                                    ({LoanWordW{write1_sel_q[bank]}} & out1);
   end
 
   // ===========================================================================
@@ -764,6 +832,12 @@ module eu_ang_eng
   `EU_ASSERT(grid_read_owned,
              ((grid_read[1:0] == '0) || owned_q[0]) && ((grid_read[3:2] == '0) || owned_q[1]))
   `EU_ASSERT(no_request_without_loan, !loan_i |-> bank_req_o == '0)
+  `EU_ASSERT(read_sel_registered,
+             upper_sel_q == (issue_read ? AngBanks'(1) << (pair_base(issue_q.src) +
+                                                          int'(issue_q.upper_odd)) : '0))
+  `EU_ASSERT(write_sel_registered,
+             write1_sel_q == ((out_tail.valid && out_tail.write1) ? AngBanks'(1) << (pair_base(
+                                  out_tail.dst) + int'(word_bank(out_tail.word1))) : '0))
   `EU_ASSERT(table_banks_unused, bank_req_o[BankTable+:BankGrid] == '0)
   // a flush withdraws either offer
   `EU_ASSERT(res_stable, (res_valid_o && !res_ready_i && !flush_i) |=> (res_valid_o && $stable

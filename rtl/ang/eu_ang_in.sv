@@ -65,8 +65,9 @@ module eu_ang_in
   // ===========================================================================
 
   // The table is one run of 2C elements. A beat holds entries 2j and 2j + 1
-  // and is stored on arrival in the four table banks at address j, so every
-  // reservation is granted at once and the whole table can be in flight.
+  // and is stored in the four table banks at address j in the cycle after
+  // it arrives, so every reservation is granted at once and the whole table
+  // can be in flight. tbl_beat_q is the address of that write.
 
   typedef enum logic [1:0] {
     TblIdle,
@@ -75,10 +76,13 @@ module eu_ang_in
     TblLoaded
   } tbl_state_e;
 
-  tbl_state_e                  tbl_state_q;
-  logic       [TableBeatW-1:0] tbl_beat_q;
-  logic                        tbl_store;
-  logic                        tbl_store_end;
+  tbl_state_e                                  tbl_state_q;
+  logic       [TableBeatW-1:0]                 tbl_beat_q;
+  logic                                        tbl_store;
+  logic                                        tbl_store_end;
+  logic                                        tbl_write;
+  logic       [TableBanks-1:0]                 tbl_write_q;
+  logic       [TableBanks-1:0][LoanWordW-1:0] tbl_wdata_q;
 
   assign tbl_store           = tbl_data_valid_i && (tbl_state_q == TblData) && !flush_i;
   assign tbl_store_end       = tbl_store && tbl_data_i.last;
@@ -126,8 +130,33 @@ module eu_ang_in
 
       if (start_i) begin
         tbl_beat_q <= '0;
-      end else if (tbl_store) begin
+      end else if (tbl_write) begin
         tbl_beat_q <= tbl_beat_q + 1'b1;
+      end
+    end
+  end
+
+  // Bit 0 of a table bank is the channel parity and bit 1 selects the
+  // position word. A beat holds g and position of the even entry in lanes 0
+  // and 1 and those of the odd entry in lanes 2 and 3.
+  assign tbl_write = (tbl_write_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_write_q <= '0;
+    end else if (flush_i) begin
+      tbl_write_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < TableBanks; bank++) begin
+        tbl_write_q[bank] <= tbl_store && tbl_data_i.mask[2*bank[0]+bank[1]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tbl_store) begin
+      for (int unsigned bank = 0; bank < TableBanks; bank++) begin
+        tbl_wdata_q[bank] <= tbl_data_i.data[(2*bank[0]+bank[1])*LoanWordW+:LoanWordW];
       end
     end
   end
@@ -137,14 +166,16 @@ module eu_ang_in
   // ===========================================================================
 
   // Both grid pairs are cleared once per range pass. Cells that no channel
-  // fills stay zero afterwards, because the engine only reads the grid.
+  // fills stay zero afterwards, because the engine only reads the grid. The
+  // loan rises with start_i and outlasts any flush, so the clear runs
+  // without looking at loan_i.
 
   logic                clear_active_q;
   logic                clear_done_q;
   logic [LoanRowW-1:0] clear_addr_q;
   logic                clear_write;
 
-  assign clear_write = clear_active_q && loan_i;
+  assign clear_write = clear_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,25 +209,77 @@ module eu_ang_in
 
   logic                 ready_to_fill;
   logic [GridPairs-1:0] owned_q;
+  logic [GridPairs-1:0] owned_d;
   logic [GridPairs-1:0] closed_q;
+  logic [GridPairs-1:0] closed_d;
   logic [GridPairs-1:0] done_q;
+  logic [GridPairs-1:0] done_d;
   logic                 fill_q;
+  logic                 fill_d;
   logic                 hand_q;
+  logic                 hand_d;
   logic                 open_q;
+  logic                 open_d;
   logic                 mult_busy;
+  logic                 mult_busy_d;
+  logic                 fill_open;
+  logic                 fill_open_d;
+  logic                 table_read;
   logic                 smp_take;
   logic                 grid_take;
   logic                 scatter_last;
   logic                 scatter_pair;
 
+  // An element is taken only in a cycle that reads its table entry.
   assign ready_to_fill = (tbl_state_q == TblLoaded) && clear_done_q;
-  assign smp_ready_o   = ready_to_fill && owned_q[fill_q] && !closed_q[fill_q] && !mult_busy &&
-                         !flush_i;
+  assign fill_open     = ready_to_fill && owned_q[fill_q] && !closed_q[fill_q] && !mult_busy;
+  assign smp_ready_o   = fill_open && table_read && !flush_i;
   assign smp_take      = smp_valid_i && smp_ready_o;
 
   assign grid_valid_o  = done_q[hand_q];
   assign grid_sel_o    = hand_q;
   assign grid_take     = grid_valid_o && grid_ready_i;
+
+  always_comb begin
+    owned_d  = owned_q;
+    closed_d = closed_q;
+    done_d   = done_q;
+    fill_d   = fill_q;
+    hand_d   = hand_q;
+    open_d   = open_q;
+
+    if (smp_take) begin
+      open_d = !smp_i.last;
+      if (smp_i.last) begin
+        closed_d[fill_q] = 1'b1;
+        fill_d           = !fill_q;
+      end
+    end
+
+    if (scatter_last) begin
+      done_d[scatter_pair] = 1'b1;
+    end
+
+    if (grid_take) begin
+      owned_d[hand_q]  = 1'b0;
+      closed_d[hand_q] = 1'b0;
+      done_d[hand_q]   = 1'b0;
+      hand_d           = !hand_q;
+    end
+
+    if (grid_free_i) begin
+      owned_d[grid_free_sel_i] = 1'b1;
+    end
+
+    if (flush_i || start_i) begin
+      owned_d  = '1;
+      closed_d = '0;
+      done_d   = '0;
+      fill_d   = 1'b0;
+      hand_d   = 1'b0;
+      open_d   = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,42 +289,48 @@ module eu_ang_in
       fill_q   <= 1'b0;
       hand_q   <= 1'b0;
       open_q   <= 1'b0;
-    end else if (flush_i || start_i) begin
-      owned_q  <= '1;
-      closed_q <= '0;
-      done_q   <= '0;
-      fill_q   <= 1'b0;
-      hand_q   <= 1'b0;
-      open_q   <= 1'b0;
     end else begin
-      if (smp_take) begin
-        open_q <= !smp_i.last;
-        if (smp_i.last) begin
-          closed_q[fill_q] <= 1'b1;
-          fill_q           <= !fill_q;
-        end
-      end
-
-      if (scatter_last) begin
-        done_q[scatter_pair] <= 1'b1;
-      end
-
-      if (grid_take) begin
-        owned_q[hand_q]  <= 1'b0;
-        closed_q[hand_q] <= 1'b0;
-        done_q[hand_q]   <= 1'b0;
-        hand_q           <= !hand_q;
-      end
-
-      if (grid_free_i) begin
-        owned_q[grid_free_sel_i] <= 1'b1;
-      end
+      owned_q  <= owned_d;
+      closed_q <= closed_d;
+      done_q   <= done_d;
+      fill_q   <= fill_d;
+      hand_q   <= hand_d;
+      open_q   <= open_d;
     end
   end
 
   // ===========================================================================
   // Table read
   // ===========================================================================
+
+  // Elements arrive in channel order, so the table entry of the next element
+  // is known ahead and its read comes from registers. The read is issued
+  // when an element was offered in the cycle before and the pair will still
+  // take one, so the first element of a burst waits one cycle.
+
+  logic [ChanW-1:0] next_chan_q;
+  logic [ChanW-1:0] next_chan_d;
+  logic             read_even_q;
+  logic             read_odd_q;
+  logic             table_read_d;
+
+  assign next_chan_d  = (start_i || flush_i) ? '0 :
+                        smp_take ? (smp_i.last ? '0 : next_chan_q + 1'b1) : next_chan_q;
+  assign fill_open_d  = ready_to_fill && owned_d[fill_d] && !closed_d[fill_d] && !mult_busy_d;
+  assign table_read_d = smp_valid_i && fill_open_d && loan_i && !flush_i && !start_i;
+  assign table_read   = read_even_q || read_odd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_chan_q <= '0;
+      read_even_q <= 1'b0;
+      read_odd_q  <= 1'b0;
+    end else begin
+      next_chan_q <= next_chan_d;
+      read_even_q <= table_read_d && !next_chan_d[0];
+      read_odd_q  <= table_read_d && next_chan_d[0];
+    end
+  end
 
   // Gain and position of the channel
 
@@ -468,7 +557,8 @@ module eu_ang_in
   tag_t                  res_tag_q;
   logic     [ThetaW-1:0] res_theta_q;
 
-  assign mult_busy  = sum_valid_q && !sum_rotate_q;
+  assign mult_busy   = sum_valid_q && !sum_rotate_q;
+  assign mult_busy_d = prod_valid_q && !prod_rotate_q && !flush_i;
   assign rounded_re = wide_round_sat(sum_re_q, !sum_rotate_q);
   assign rounded_im = wide_round_sat(sum_im_q, !sum_rotate_q);
 
@@ -477,6 +567,20 @@ module eu_ang_in
       res_valid_q <= 1'b0;
     end else begin
       res_valid_q <= sum_valid_q && !flush_i;
+    end
+  end
+
+  // grid bank of the scatter, one-hot, in step with res_q
+  logic [GridBanks-1:0] scatter_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scatter_sel_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < GridBanks; bank++) begin
+        scatter_sel_q[bank] <= sum_valid_q && sum_rotate_q && sum_tag_q.hit && !flush_i &&
+                               (bank == 2 * 32'(sum_tag_q.pair) + 32'(word_bank(sum_tag_q.word)));
+      end
     end
   end
 
@@ -538,50 +642,33 @@ module eu_ang_in
   // Bank requests
   // ===========================================================================
 
-  logic scatter;
-  logic scatter_bank;
+  // Every field comes from a flop or a one-hot select among flops, to keep
+  // the path into the lent banks short. Idle grid requests are all zero,
+  // because eu_ang merges them with the engine's by OR.
 
-  assign scatter      = res_valid_q && res_rotate_q && res_tag_q.hit;
   assign scatter_last = res_valid_q && res_rotate_q && res_tag_q.last;
   assign scatter_pair = res_tag_q.pair;
-  assign scatter_bank = word_bank(res_tag_q.word);
 
-  // Bit 0 of a table bank is the channel parity and bit 1 selects the
-  // position word. A beat holds g and position of the even entry in lanes 0
-  // and 1 and those of the odd entry in lanes 2 and 3.
   bank_req_t [TableBanks-1:0] table_req;
   bank_req_t [ GridBanks-1:0] grid_req;
 
-  always_comb begin
-    table_req = '0;
-    for (int unsigned bank = 0; bank < TableBanks; bank++) begin
-      if (tbl_store && tbl_data_i.mask[2*bank[0]+bank[1]]) begin
-        table_req[bank] = '{
-            req: 1'b1,
-            we: 1'b1,
-            addr: LoanRowW'(tbl_beat_q),
-            wdata: tbl_data_i.data[(2*bank[0]+bank[1])*LoanWordW+:LoanWordW]
-        };
-      end else if (smp_take && (bank[0] == smp_i.chan[0])) begin
-        table_req[bank] = '{req: 1'b1, we: 1'b0, addr: LoanRowW'(smp_i.chan >> 1), wdata: '0};
-      end
-    end
+  for (genvar bank = 0; bank < TableBanks; bank++) begin : gen_table_req
+    logic read;
+
+    assign read                 = (bank % 2 == 1) ? read_odd_q : read_even_q;
+    assign table_req[bank].req   = tbl_write_q[bank] || read;
+    assign table_req[bank].we    = tbl_write_q[bank];
+    assign table_req[bank].addr  = tbl_write_q[bank] ? LoanRowW'(tbl_beat_q) :
+                                                       LoanRowW'(next_chan_q >> 1);
+    assign table_req[bank].wdata = tbl_wdata_q[bank];
   end
 
-  always_comb begin
-    grid_req = '0;
-    if (clear_write) begin
-      for (int unsigned bank = 0; bank < GridBanks; bank++) begin
-        grid_req[bank] = '{req: 1'b1, we: 1'b1, addr: clear_addr_q, wdata: '0};
-      end
-    end else if (scatter) begin
-      grid_req[2*32'(scatter_pair)+32'(scatter_bank)] = '{
-          req: 1'b1,
-          we: 1'b1,
-          addr: word_addr(res_tag_q.word),
-          wdata: res_q
-      };
-    end
+  for (genvar bank = 0; bank < GridBanks; bank++) begin : gen_grid_req
+    assign grid_req[bank].req   = clear_write || scatter_sel_q[bank];
+    assign grid_req[bank].we    = clear_write || scatter_sel_q[bank];
+    assign grid_req[bank].addr  = ({LoanRowW{clear_write}} & clear_addr_q) |
+                                  ({LoanRowW{scatter_sel_q[bank]}} & word_addr(res_tag_q.word));
+    assign grid_req[bank].wdata = {LoanWordW{scatter_sel_q[bank]}} & res_q;
   end
 
   assign bank_req_o = {grid_req, table_req};
@@ -592,10 +679,10 @@ module eu_ang_in
 
   logic work_busy;
 
-  // The table read of a taken element is issued in the cycle it is taken.
-  assign work_busy = (tbl_state_q == TblCmd) || (tbl_state_q == TblData) || clear_active_q ||
-                     open_q || (closed_q != '0) || read_valid_q || cal_valid_q || op_valid_q ||
-                     prod_valid_q || sum_valid_q || res_valid_q || rot_valid_q;
+  assign work_busy = (tbl_state_q == TblCmd) || (tbl_state_q == TblData) || tbl_write ||
+                     clear_active_q || table_read || open_q || (closed_q != '0) || read_valid_q ||
+                     cal_valid_q || op_valid_q || prod_valid_q || sum_valid_q || res_valid_q ||
+                     rot_valid_q;
   assign busy_o    = start_i || smp_take || work_busy;
 
   // ===========================================================================
@@ -611,6 +698,10 @@ module eu_ang_in
   // ===========================================================================
   // Bank use and table load checks
   // ===========================================================================
+
+  logic scatter;
+
+  assign scatter = res_valid_q && res_rotate_q && res_tag_q.hit;
 
   logic [TableBeatW-1:0] tbl_last_beat;
   logic [TableBanks-1:0] table_active;
@@ -643,7 +734,8 @@ module eu_ang_in
   // Table load
   `EU_ASSERT(rsv_while_loading, tbl_rsv_valid_i && !flush_i |-> tbl_state_q == TblData)
   `EU_ASSERT(data_while_loading, tbl_data_valid_i && !flush_i |-> tbl_state_q == TblData)
-  `EU_ASSERT(data_last_at_end, tbl_store |-> tbl_data_i.last == (tbl_beat_q == tbl_last_beat))
+  `EU_ASSERT(data_last_at_end,
+             tbl_store |-> tbl_data_i.last == (tbl_beat_q + TableBeatW'(tbl_write) == tbl_last_beat))
   `EU_ASSERT(
       data_full_beat,
       tbl_store |-> tbl_data_i.mask == (tbl_data_i.last && channels_i[0] ? 4'b0011 : 4'b1111))
@@ -652,7 +744,12 @@ module eu_ang_in
 
   // Bank use
   `EU_ASSERT(loan_held, (table_active != '0 || grid_active != '0) |-> loan_i)
-  `EU_ASSERT(table_one_user, !(tbl_store && smp_take))
+  `EU_ASSERT(table_one_user, !(tbl_write && table_read))
+  `EU_ASSERT(table_read_single, !(read_even_q && read_odd_q))
+  `EU_ASSERT(table_read_for_take,
+             smp_take |-> smp_i.chan == next_chan_q && (smp_i.chan[0] ? read_odd_q : read_even_q))
+  `EU_ASSERT(scatter_registered, scatter_sel_q == (scatter ? GridBanks'(1) << (2 * 32'(scatter_pair) +
+                                                   32'(word_bank(res_tag_q.word))) : '0))
   `EU_ASSERT(grid_one_user, !(clear_write && scatter))
   `EU_ASSERT(clear_owns_all, clear_write |-> owned_q == '1 && done_q == '0)
   `EU_ASSERT(take_after_load_and_clear, smp_take |-> ready_to_fill)

@@ -134,7 +134,6 @@ module eu_det_hold
   // left.
 
   logic                 write_q;
-  logic [ HoldIdxW-1:0] write_bank_q;
   logic [ LoanRowW-1:0] write_addr_q;
   logic [LoanWordW-1:0] write_data_q;
   logic                 write_last_q;
@@ -151,7 +150,6 @@ module eu_det_hold
 
   always_ff @(posedge clk_i) begin
     if (smp_take) begin
-      write_bank_q <= fill_q;
       write_addr_q <= LoanRowW'(chan_q);
       write_data_q <= smp_o.sample;
       write_last_q <= elem_last;
@@ -167,6 +165,14 @@ module eu_det_hold
   // Holds are claimed and released in record order, so the oldest full hold
   // is out_q and the one being filled is out_q + full_q.
 
+  logic [HoldCntW-1:0] used_d;
+  logic [HoldCntW-1:0] full_d;
+  logic [HoldIdxW-1:0] out_d;
+
+  assign used_d = used_q + HoldCntW'(claim) - HoldCntW'(release_hold);
+  assign full_d = full_q + HoldCntW'(fill_done) - HoldCntW'(release_hold);
+  assign out_d  = out_q + HoldIdxW'(release_hold);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
@@ -177,11 +183,9 @@ module eu_det_hold
       full_q <= '0;
       out_q  <= '0;
     end else begin
-      used_q <= used_q + HoldCntW'(claim) - HoldCntW'(release_hold);
-      full_q <= full_q + HoldCntW'(fill_done) - HoldCntW'(release_hold);
-      if (release_hold) begin
-        out_q <= out_q + 1'b1;
-      end
+      used_q <= used_d;
+      full_q <= full_d;
+      out_q  <= out_d;
     end
   end
 
@@ -193,61 +197,81 @@ module eu_det_hold
 
   // The oldest full hold is read four words to a beat into one beat
   // register, ahead of its write command. Words of a partial last beat past
-  // the record are zero. The read request comes from flops alone, because it
-  // goes straight to the lent banks.
+  // the record are zero. Each read is decided a cycle ahead from the next
+  // state, so read_q is the read of this cycle and elem_q its element.
 
   logic [    ChanW-1:0]            elem_q;
   logic                            elem_final;
+  logic                            elem_beat_end;
   logic                            beat_done_q;
+  logic                            beat_done_d;
   logic                            hold_done_q;
-  logic                            read;
+  logic                            read_q;
+  logic                            read_d;
   logic                            pending_q;
   logic                            pending_last_q;
   logic [    LaneW-1:0]            slot_q;
   logic [BeatElems-1:0][ElemW-1:0] assembly_q;
   logic                            ready_q;
+  logic                            ready_d;
   logic                            out_take;
 
-  assign elem_final   = (ChanCntW'(elem_q) == channels_i - 1'b1);
-  assign read         = loan_i && full_o && !ready_q && !beat_done_q;
-  assign out_take     = out_valid_o && out_ready_i;
-  assign release_hold = out_take && hold_done_q;
+  assign elem_final    = (ChanCntW'(elem_q) == channels_i - 1'b1);
+  assign elem_beat_end = elem_final || (elem_q[LaneW-1:0] == LaneW'(BeatElems - 1));
+  assign out_take      = out_valid_o && out_ready_i;
+  assign release_hold  = out_take && hold_done_q;
+
+  always_comb begin
+    beat_done_d = beat_done_q;
+    ready_d     = ready_q;
+    if (read_q) begin
+      beat_done_d = elem_beat_end;
+    end
+    if (pending_q && pending_last_q) begin
+      ready_d = 1'b1;
+    end
+    if (out_take) begin
+      beat_done_d = 1'b0;
+      ready_d     = 1'b0;
+    end
+  end
+
+  assign read_d = loan_i && (full_d != '0) && !ready_d && !beat_done_d && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       elem_q      <= '0;
       beat_done_q <= 1'b0;
       hold_done_q <= 1'b0;
+      read_q      <= 1'b0;
       pending_q   <= 1'b0;
       ready_q     <= 1'b0;
     end else if (flush_i) begin
       elem_q      <= '0;
       beat_done_q <= 1'b0;
       hold_done_q <= 1'b0;
+      read_q      <= 1'b0;
       pending_q   <= 1'b0;
       ready_q     <= 1'b0;
     end else begin
-      pending_q <= read;
-      if (read) begin
+      read_q      <= read_d;
+      pending_q   <= read_q;
+      beat_done_q <= beat_done_d;
+      ready_q     <= ready_d;
+      if (read_q) begin
         elem_q      <= elem_final ? '0 : elem_q + 1'b1;
-        beat_done_q <= elem_final || (elem_q[LaneW-1:0] == LaneW'(BeatElems - 1));
         hold_done_q <= elem_final;
       end
-      if (pending_q && pending_last_q) begin
-        ready_q <= 1'b1;
-      end
       if (out_take) begin
-        ready_q     <= 1'b0;
-        beat_done_q <= 1'b0;
         hold_done_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read) begin
+    if (read_q) begin
       slot_q         <= elem_q[LaneW-1:0];
-      pending_last_q <= elem_final || (elem_q[LaneW-1:0] == LaneW'(BeatElems - 1));
+      pending_last_q <= elem_beat_end;
     end
   end
 
@@ -269,22 +293,37 @@ module eu_det_hold
   // Bank requests
   // ===========================================================================
 
-  always_comb begin
-    for (int unsigned bank = 0; bank < HoldBanks; bank++) begin
-      hold_req_o[bank] = '0;
-      if (write_q && write_bank_q == HoldIdxW'(bank)) begin
-        hold_req_o[bank].req   = 1'b1;
-        hold_req_o[bank].we    = 1'b1;
-        hold_req_o[bank].addr  = write_addr_q;
-        hold_req_o[bank].wdata = write_data_q;
-      end else if (read && out_q == HoldIdxW'(bank)) begin
-        hold_req_o[bank].req  = 1'b1;
-        hold_req_o[bank].addr = LoanRowW'(elem_q);
+  // Every field reaches the lent banks from a flop or through a select by a
+  // flop, because the banks sit behind eu_nci's own pin timing.
+
+  logic [HoldBanks-1:0] req_q;
+  logic [HoldBanks-1:0] we_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+      we_q  <= '0;
+    end else if (flush_i) begin
+      req_q <= '0;
+      we_q  <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < HoldBanks; bank++) begin
+        we_q[bank]  <= smp_take && snap_en_i && (fill_q == HoldIdxW'(bank));
+        req_q[bank] <= (smp_take && snap_en_i && (fill_q == HoldIdxW'(bank))) ||
+                       (read_d && (out_d == HoldIdxW'(bank)));
       end
     end
   end
 
-  assign busy_o = doppler_valid || (chan_q != '0) || (used_q != '0) || write_q || pending_q;
+  for (genvar bank = 0; bank < HoldBanks; bank++) begin : gen_req
+    assign hold_req_o[bank].req   = req_q[bank];
+    assign hold_req_o[bank].we    = we_q[bank];
+    assign hold_req_o[bank].addr  = we_q[bank] ? write_addr_q : LoanRowW'(elem_q);
+    assign hold_req_o[bank].wdata = write_data_q;
+  end
+
+  assign busy_o = doppler_valid || (chan_q != '0) || (used_q != '0) || write_q || read_q ||
+                  pending_q;
 
   logic unused_count;
   assign unused_count = ^doppler_count;
@@ -295,15 +334,12 @@ module eu_det_hold
 
 `ifndef SYNTHESIS
   logic [HoldIdxW-1:0] filling;
+  logic [HoldBanks-1:0] read_banks;
   logic                any_req;
 
-  assign filling = out_q + HoldIdxW'(full_q);
-  always_comb begin
-    any_req = 1'b0;
-    for (int unsigned bank = 0; bank < HoldBanks; bank++) begin
-      any_req = any_req | hold_req_o[bank].req;
-    end
-  end
+  assign filling    = out_q + HoldIdxW'(full_q);
+  assign read_banks = req_q & ~we_q;
+  assign any_req    = (req_q != '0);
 `endif
 
   `EU_ASSERT_KNOWN(smp_ready_known, smp_ready_i)
@@ -318,11 +354,13 @@ module eu_det_hold
   `EU_ASSERT(hold_only_snapshots, any_req |-> ang_en_i && snap_en_i)
   `EU_ASSERT(hold_only_on_loan, any_req |-> loan_i)
   `EU_ASSERT(holds_bounded, used_q <= HoldCntW'(HoldBanks) && full_q <= used_q)
-  `EU_ASSERT(write_to_filling, write_q |-> write_bank_q == filling && used_q > full_q)
-  `EU_ASSERT(read_from_full, read |-> full_q != '0)
-  `EU_ASSERT(read_write_apart, read && write_q |-> write_bank_q != out_q)
+  `EU_ASSERT(write_to_filling, we_q == (write_q ? HoldBanks'(1) << filling : '0))
+  `EU_ASSERT(write_to_claimed, write_q |-> used_q > full_q)
+  `EU_ASSERT(write_requested, (we_q & ~req_q) == '0)
+  `EU_ASSERT(read_from_oldest, read_banks == (read_q ? HoldBanks'(1) << out_q : '0))
+  `EU_ASSERT(read_from_full, read_q |-> full_q != '0)
   `EU_ASSERT(claim_when_free, claim |-> hold_free)
   `EU_ASSERT(release_when_full, release_hold |-> full_q != '0)
-  `EU_ASSERT(read_inside_record, read |-> ChanCntW'(elem_q) < channels_i)
+  `EU_ASSERT(read_inside_record, read_q |-> ChanCntW'(elem_q) < channels_i)
 
 endmodule
