@@ -113,10 +113,11 @@ the state they use.
 =========  ========  ===============================================
 Client     Unit      Use
 =========  ========  ===============================================
-desc       eu_job    Descriptor fetch, 24 elements, or 36 with
+desc       eu_job    Descriptor fetch, 24 elements, or 44 with
                      DESC_SIZE = 256
 window     eu_fft    Window table, D/2 elements (Doppler pass)
 window     eu_ang    Channel table, 2C elements (range pass, ANG_EN)
+window     eu_cm     In map, D runs of 2R elements (range pass, CM_EN)
 tile       eu_ct     One command per tile row: V bins, D chirps, C channels
 row        eu_pk     One command per power-map row, R elements
 gather     eu_det    Snapshot gather, one element per channel
@@ -350,9 +351,10 @@ eu_det holds the record until its result arrives and writes it as 32 bytes.
 
 The tile accumulator of eu_nci is idle for the whole range pass, so its
 banks 0 to 17 are lent to eu_ang and eu_det while eu_job holds loan high.
-No SRAM is added. The loan starts with the range pass of an ANG_EN job and
-ends once the pass, or its flush, is over and both borrowers are idle.
-eu_nci asserts that it makes no access of its own while the banks are lent.
+No SRAM is added. The loan starts with the range pass of an ANG_EN or
+CM_EN job and ends once the pass, or its flush, is over and every borrower
+is idle. eu_nci asserts that it makes no access of its own while the banks
+are lent.
 The banks are used as below.
 
 =========  =======  ====================================================
@@ -542,10 +544,19 @@ stats_compare   stats_compare   Rate of each multiplier on fresh windows, CA
                                 detection against its closed form
 stats_scale     stats_scale     Sum_2 scale in M and E, 60 to 140 false alarms
                                 in 10^6 fresh trials
+stats_cm_alpha  stats_cm_alpha  Clutter-map α_cm within 10% of its closed form
+                                at W = 1 to 8, the W = 3 scale in M and E, 60
+                                to 140 false alarms in 10^6 fresh trials
 stats_fft       stats_fft       FFT error power against NumPy
 stats_ang       stats_ang       Angle FFT error power at A = 128 against
                                 NumPy, peaks and Lq values of whole grids
 ==============  ==============  ==============================================
+
+A clutter-map trial is one cell against the map word it is decided on.
+Each simulated cell starts with CM_INIT and runs 20·2^W frames of
+exponential cells through the model's own update before it gives 100
+consecutive trials, so 10^6 trials come from 10^4 cells. The steady-state
+map that a test writes into memory is built the same way.
 
 The comparison follows section 4 of the paper. Targets are Swerling I, so a
 cell under test exceeds a threshold T with probability exp(-T/(μ(1+σ))), and
