@@ -8,8 +8,8 @@
 #ifdef __cplusplus
 extern "C" {
 #endif
-uint64_t eu_cm_update(uint64_t m, uint32_t x, int wlog2, int init);
-int eu_cm_decide(uint64_t m, uint32_t x, uint32_t scale_m, uint32_t scale_e);
+uint64_t cm_ref_update(uint64_t m, uint32_t x, int wlog2, int init);
+int cm_ref_decide(uint64_t m, uint32_t x, uint32_t scale_m, uint32_t scale_e);
 #ifdef __cplusplus
 }
 #endif
@@ -27,14 +27,14 @@ static wide floor_shift(wide a, int s) {
   return -((-a + unit - 1) / unit);
 }
 
-uint64_t eu_cm_update(uint64_t m, uint32_t x, int wlog2, int init) {
+uint64_t cm_ref_update(uint64_t m, uint32_t x, int wlog2, int init) {
   wide mu = (wide)(m & MU_MASK);
   wide target = (wide)(x & POWER_MASK) << 32;
   if (init) return (uint64_t)target;
   return (uint64_t)(mu + floor_shift(target - mu, wlog2));
 }
 
-int eu_cm_decide(uint64_t m, uint32_t x, uint32_t scale_m, uint32_t scale_e) {
+int cm_ref_decide(uint64_t m, uint32_t x, uint32_t scale_m, uint32_t scale_e) {
   uint64_t mu = m & MU_MASK;
   uint32_t power = x & POWER_MASK;
   int lead = 62;

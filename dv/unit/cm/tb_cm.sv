@@ -6,6 +6,8 @@ module tb_cm;
   import eu_pkg::*;
   timeunit 1ns; timeprecision 1ps;
 
+  // The model's functions give the expected values, and a second
+  // implementation written here from the specification checks them.
   import "DPI-C" function longint unsigned eu_cm_update(
     input longint unsigned m,
     input int unsigned     x,
@@ -13,6 +15,18 @@ module tb_cm;
     input int              init
   );
   import "DPI-C" function int eu_cm_decide(
+    input longint unsigned m,
+    input int unsigned     x,
+    input int unsigned     scale_m,
+    input int unsigned     scale_e
+  );
+  import "DPI-C" function longint unsigned cm_ref_update(
+    input longint unsigned m,
+    input int unsigned     x,
+    input int              wlog2,
+    input int              init
+  );
+  import "DPI-C" function int cm_ref_decide(
     input longint unsigned m,
     input int unsigned     x,
     input int unsigned     scale_m,
@@ -571,6 +585,20 @@ module tb_cm;
       expect_mu[index]   = eu_cm_update(in_word[index], x, int'(cur.wlog2), int'(cur.init));
       expect_flag[index] = eu_cm_decide(in_word[index], x, cur.mant, cur.expo) != 0;
       written[index]     = 1'b0;
+      if (expect_mu[index] != cm_ref_update(
+              in_word[index], x, int'(cur.wlog2), int'(cur.init)
+          ) || expect_flag[index] != (cm_ref_decide(
+              in_word[index], x, cur.mant, cur.expo
+          ) != 0)) begin
+        fail($sformatf(
+             "references disagree on m %h, x %0d, W %0d, M %0d, E %0d",
+             in_word[index],
+             x,
+             cur.wlog2,
+             cur.mant,
+             cur.expo
+             ));
+      end
     end
 
     cfg               = '0;
