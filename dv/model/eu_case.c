@@ -8,6 +8,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <time.h>
 
 #include "eu_gen.h"
 #include "eu_mc.h"
@@ -15,7 +16,7 @@
 #include "eu_regs.h"
 
 #define MAX_PHASES   2
-#define MAX_JOBS     256
+#define MAX_JOBS     1024
 #define MAX_INJECT   16
 #define MAX_KNOBS    24
 #define MAX_WATCH    8
@@ -1358,6 +1359,7 @@ static void case_abort_err(void) {
 #include "eu_case_ang.c"
 #include "eu_case_ang_abort.c"
 #include "eu_case_ring4k.c"
+#include "eu_case_cm.c"
 
 typedef struct {
   const char *name;
@@ -1395,7 +1397,15 @@ static const case_entry_t cases[] = {
     {"ang_abort_sweep", case_ang_abort_sweep}, {"ang_random", case_ang_random},
     {"ang_perf", case_ang_perf},           {"ang_perf_fixed", case_ang_perf_fixed},
     {"ang_perf_wide", case_ang_perf_wide}, {"ang_abort_engine", case_ang_abort_engine},
-    {"ang_ring_4k", case_ang_ring_4k}};
+    {"ang_ring_4k", case_ang_ring_4k},
+    {"cm_frames", case_cm_frames},         {"cm_inplace", case_cm_inplace},
+    {"cm_comb", case_cm_comb},             {"cm_edges", case_cm_edges},
+    {"cm_ang", case_cm_ang},               {"cm_overflow", case_cm_overflow},
+    {"cm_errors", case_cm_errors},         {"cm_abort_sweep", case_cm_abort_sweep},
+    {"cm_switch", case_cm_switch},         {"cm_slices", case_cm_slices},
+    {"cm_d32_peak", case_cm_d32_peak},     {"cm_validation", case_cm_validation},
+    {"cm_reset", case_cm_reset},           {"cm_perf", case_cm_perf},
+    {"cm_false_alarm", case_cm_false_alarm}, {"cm_random", case_cm_random}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;
@@ -2248,7 +2258,8 @@ int eu_case_check(void) {
 
   for (unsigned i = 0; i < S.watches; i++) {
     if (S.watch[i].hits) {
-      printf("ERROR: %llu data accesses to the buffers of descriptors that failed validation\n",
+      printf("ERROR: %llu data accesses to watched buffers (those of descriptors that failed "
+             "validation, or the in map of a CM_INIT job)\n",
              (unsigned long long)S.watch[i].hits);
       errors++;
     }

@@ -9,6 +9,11 @@
 
 static int post_ang_order(void);
 
+/* Clutter-map draws of the cm_random ring, in eu_case_cm.c */
+static int  ang_random_cm;
+static void cm_random_draw(eu_desc_t *d);
+static void cm_random_inject(const eu_desc_t *d, unsigned injects_before);
+
 /* ===========================================================================
  * Jobs
  * =========================================================================== */
@@ -576,7 +581,7 @@ static eu_desc_t ang_sweep_template(void) {
 static void case_ang_abort_sweep(void) {
   static const unsigned kinds[] = {SWEEP_PASS, SWEEP_RANGE, SWEEP_CPL};
   memset(&W, 0, sizeof(W));
-  new_ring_sized(0, MAX_JOBS, EU_DESC_SIZE_LARGE);
+  new_ring_sized(0, SWEEP_RING, EU_DESC_SIZE_LARGE);
   eu_desc_t t = ang_sweep_template();
   add_step(&t, SWEEP_CLEAN, 0);
   eu_desc_t d = sweep_copy(&t);
@@ -658,6 +663,7 @@ static void case_ang_random(void) {
     } else {
       ang_range_inputs(&d, &grid, target, count, 50.0 + pick(500));
     }
+    if (ang_random_cm) cm_random_draw(&d);
     if (chance(15)) d.ang_en = 0;
     if (!d.ang_en) d.rec_base = alloc((uint64_t)EU_REC_BYTES * (l.records + 1));
     unsigned idx = d.ang_en ? ang_add(0, &d) : add_job(0, &d);
@@ -667,6 +673,7 @@ static void case_ang_random(void) {
            1u << e_log2, d.az_scale, d.el_scale, d.snap_en, d.ang_en, d.rec_limit, count);
 
     /* an error on the table or a gather now and then */
+    unsigned injects = S.injects;
     if (d.ang_en && chance(20)) {
       if (both || d.rec_limit < count || chance(50))
         add_inject(d.tbl_base + 16ull * pick((d.chan + 1) / 2), 0, 2 + pick(2));
@@ -676,6 +683,7 @@ static void case_ang_random(void) {
                        4ull * ((unsigned)lround(target[0].k) % dsize(&d)),
                    0, 2 + pick(2));
     }
+    if (ang_random_cm) cm_random_inject(&d, injects);
   }
   set_knob("stall_pct", 10 + pick(20));
 }

@@ -108,7 +108,7 @@ static void engine_sweep(unsigned e_log2, unsigned steps, int first) {
 
 static void case_ang_abort_engine(void) {
   memset(&W, 0, sizeof(W));
-  new_ring_sized(0, MAX_JOBS, EU_DESC_SIZE_LARGE);
+  new_ring_sized(0, SWEEP_RING, EU_DESC_SIZE_LARGE);
   engine_sweep(1, ENGINE_STEPS_EL, 1);
   engine_sweep(0, ENGINE_STEPS_ONE, 0);
   S.post = post_engine;

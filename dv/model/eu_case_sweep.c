@@ -12,6 +12,7 @@
 #define SWEEP_PASS  4 /* cycles after the fetch address, around the pass change */
 #define SWEEP_ERR   5 /* error responses on the last record writes */
 #define SWEEP_RANGE 6 /* evenly spread from the first row read to the last record */
+#define SWEEP_CM    7 /* every cycle from the first row read past the completion write */
 
 /* An ABORT whose APB handshake falls in the last four cycles before the
  * completion write appears on AW or W may be taken or ignored, because the
@@ -39,6 +40,10 @@
 #define SWEEP_ERR_STEPS   8
 #define SWEEP_ERR_SINGLE  2
 #define SWEEP_RANGE_STEPS 36
+#define SWEEP_CM_STEPS    720
+
+/* Ring of the sweeps of release 1.0 and 1.1, whose buffer layout depends on it */
+#define SWEEP_RING 256
 
 static struct {
   unsigned kind[MAX_JOBS];
@@ -163,6 +168,7 @@ static void sweep_judge(unsigned n) {
   unsigned       code = sweep_code(n);
   int64_t        at   = e[EV_SWEEP_ABORT];
   int64_t        dop  = e[EV_SWEEP_DOPPLER] < 0 ? INT64_MAX : e[EV_SWEEP_DOPPLER];
+  if (!(j->desc.pass & EU_PASS_DOPPLER)) dop = e[EV_SWEEP_FETCH_END];
   int64_t        cpl  = e[EV_SWEEP_CPL_ISSUE];
   uint32_t       count = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_REC_COUNT);
   int            either = 0;
@@ -235,6 +241,7 @@ int eu_sweep_steps(int kind) {
     case SWEEP_PASS: return SWEEP_PASS_STEPS;
     case SWEEP_ERR: return SWEEP_ERR_STEPS;
     case SWEEP_RANGE: return SWEEP_RANGE_STEPS;
+    case SWEEP_CM: return SWEEP_CM_STEPS;
     default: return 0;
   }
 }
@@ -256,7 +263,7 @@ int eu_sweep_resolve(void) {
 static int post_sweep(void) {
   unsigned landed[8] = {0}, took = 0;
   static const char *const kinds[] = {"clean", "fetch", "mid", "completion", "pass", "error",
-                                      "range"};
+                                      "range", "map"};
   if (S.ring[0].count == 0 || W.seen[1] == 0) {
     printf("NOTE: no bus run, the sweep checks of %s are skipped\n", S.name);
     return 0;
@@ -280,10 +287,10 @@ static int post_sweep(void) {
            (long long)(e[EV_SWEEP_ABORT] - e[EV_SWEEP_CPL_ISSUE]), W.outcome[n], sweep_code(n),
            eu_mem_rd32(S.dut, S.job[0][n].desc_addr + EU_CPL_REC_COUNT));
   }
-  printf("sweep: %u fetch, %u mid, %u pass, %u range and %u completion steps, %u ended with "
-         "ABORTED\n",
+  printf("sweep: %u fetch, %u mid, %u pass, %u range, %u map and %u completion steps, %u ended "
+         "with ABORTED\n",
          landed[SWEEP_FETCH], landed[SWEEP_MID], landed[SWEEP_PASS], landed[SWEEP_RANGE],
-         landed[SWEEP_CPL], took);
+         landed[SWEEP_CM], landed[SWEEP_CPL], took);
   return 0;
 }
 
@@ -296,7 +303,7 @@ static int post_sweep(void) {
 static void case_abort_sweep(void) {
   static const unsigned kinds[] = {SWEEP_FETCH, SWEEP_MID, SWEEP_PASS, SWEEP_CPL};
   memset(&W, 0, sizeof(W));
-  new_ring(0, MAX_JOBS);
+  new_ring(0, SWEEP_RING);
   eu_desc_t t = sweep_template();
   add_step(&t, SWEEP_CLEAN, 0);
   eu_desc_t d = sweep_copy(&t);

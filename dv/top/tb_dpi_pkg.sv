@@ -117,6 +117,8 @@ package tb_dpi_pkg;
   localparam int AccRec = 8;
   localparam int AccCpl = 9;
   localparam int AccTbl = 10;
-  localparam int AccTags = 11;
+  localparam int AccCmRd = 11;
+  localparam int AccCmWr = 12;
+  localparam int AccTags = 13;
 
 endpackage

@@ -21,6 +21,7 @@
   localparam int SweepPass = 4;
   localparam int SweepErr = 5;
   localparam int SweepRange = 6;
+  localparam int SweepCm = 7;
   localparam int SweepErrSingle = 2;
 
   localparam int EvSweepAbort = 0;
@@ -160,8 +161,8 @@
   // Placement
   // ===========================================================================
 
-  longint sweep_lo  [SweepRange+1];
-  longint sweep_step[SweepRange+1];
+  longint sweep_lo  [SweepCm+1];
+  longint sweep_step[SweepCm+1];
 
   // ABORT write with its handshake in cycle target
   task automatic sweep_abort(input int n, input longint target, input string what);
@@ -190,7 +191,7 @@
         sweep_abort(n, cpl_aw_at[n-1] + offset,
                     $sformatf("%0d cycles after the previous completion address", offset));
       end
-      SweepMid, SweepPass, SweepRange: begin
+      SweepMid, SweepPass, SweepRange, SweepCm: begin
         while (sweep_ev[n][EvSweepFetch] < 0) @(posedge clk);
         sweep_abort(n, sweep_ev[n][EvSweepFetch] + offset,
                     $sformatf("%0d cycles after the fetch address", offset));
@@ -303,6 +304,17 @@
     if (sweep_uses(SweepRange) && (row_ar_at[ref_n] < 0 || sweep_step[SweepRange] < 1))
       fail("no room for the range-pass steps");
 
+    // every cycle from before the first row read to past the completion write
+    sweep_lo[SweepCm]   = row_ar_at[ref_n] - 4 - sweep_ev[ref_n][EvSweepFetch];
+    sweep_step[SweepCm] = 1;
+    hi = sweep_ev[ref_n][EvSweepCplIssue] + SweepCplPast - sweep_ev[ref_n][EvSweepFetch];
+    $display("sweep map: %0d to %0d cycles after the fetch address, %0d steps", sweep_lo[SweepCm],
+             hi, eu_sweep_steps(SweepCm));
+    if (sweep_uses(SweepCm) && (row_ar_at[ref_n] < 0 || sweep_ev[ref_n][EvSweepCplIssue] < 0 ||
+                                hi - sweep_lo[SweepCm] + 1 > eu_sweep_steps(SweepCm)))
+      fail($sformatf("map window of %0d cycles from %0d does not fit %0d steps",
+                     hi - sweep_lo[SweepCm] + 1, sweep_lo[SweepCm], eu_sweep_steps(SweepCm)));
+
     // from before the last record response and the completion to past its address
     reach = sweep_ev[ref_n][EvSweepCplIssue] - SweepCplReach;
     if (rec_b_last[ref_n] < reach) reach = rec_b_last[ref_n];
@@ -343,7 +355,7 @@
       automatic int last = n;
       automatic longint unsigned started;
       if (kind == SweepClean && (next == SweepFetch || next == SweepMid || next == SweepCpl ||
-                                 next == SweepPass || next == SweepRange ||
+                                 next == SweepPass || next == SweepRange || next == SweepCm ||
                                  (n == 0 && next == SweepClean)))
         last = n + 1;
       @(posedge clk);

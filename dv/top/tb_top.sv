@@ -254,7 +254,7 @@ module tb_top
   // Every handshake is attributed to a job and one of its buffers. Read and
   // write bursts are tracked until their last beat and their response, so the
   // completion write can be checked against everything else of the job.
-  localparam int MaxJobs = 256;
+  localparam int MaxJobs = 1024;
   localparam longint unsigned StepLimit = 200_000;
 
   bit          monitor_on;
@@ -1224,6 +1224,7 @@ module tb_top
   `include "tb_sweep.svh"
   `include "tb_ang_abort.svh"
   `include "tb_ring4k.svh"
+  `include "tb_cm.svh"
 
   // ===========================================================================
   // Register checks
@@ -1386,6 +1387,7 @@ module tb_top
     wr_lat_max = int'(eu_dpi_knob("wr_lat_max"));
     stall_pct  = int'(eu_dpi_knob("stall_pct"));
     port_on    = eu_dpi_knob("port_log") != 0;
+    cm_watch   = eu_dpi_knob("reset_cm_writes") != 0;
     $display(
         "test %s seed %0d: %0d phases, budget %0d cycles, read latency %0d to %0d, stalls %0d%%",
         test, seed, phases, budget, rd_lat_min, rd_lat_max, stall_pct);
@@ -1432,6 +1434,11 @@ module tb_top
         eu_dpi_note(phase, 0, NoteReset);
         reset_block(4);
         apb_expect(RegDescSize, DescSizeSmall, "DESC_SIZE after reset");
+        continue;
+      end
+
+      if (phase == 0 && eu_dpi_knob("reset_cm_writes") != 0) begin
+        cm_reset_mid(phase);
         continue;
       end
 
