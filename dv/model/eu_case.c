@@ -16,7 +16,7 @@
 #include "eu_regs.h"
 
 #define MAX_PHASES   2
-#define MAX_JOBS     1024
+#define MAX_JOBS     2048
 #define MAX_INJECT   16
 #define MAX_KNOBS    24
 #define MAX_WATCH    8

@@ -11,8 +11,8 @@
 #define CM_ONE         4294967296.0
 
 /* Abort sweep over the range pass of a small clutter-map job */
-#define CM_SWEEP_RING  1024
-#define CM_SWEEP_CLEAN 32
+#define CM_SWEEP_RING  1536
+#define CM_SWEEP_CLEAN 40
 
 /* Steady state of the false-alarm map: frames of exponential cells run
  * through the update before the first frame of the block */

@@ -40,7 +40,7 @@
 #define SWEEP_ERR_STEPS   8
 #define SWEEP_ERR_SINGLE  2
 #define SWEEP_RANGE_STEPS 36
-#define SWEEP_CM_STEPS    720
+#define SWEEP_CM_STEPS    1200
 
 /* Ring of the sweeps of release 1.0 and 1.1, whose buffer layout depends on it */
 #define SWEEP_RING 256

@@ -254,7 +254,7 @@ module tb_top
   // Every handshake is attributed to a job and one of its buffers. Read and
   // write bursts are tracked until their last beat and their response, so the
   // completion write can be checked against everything else of the job.
-  localparam int MaxJobs = 1024;
+  localparam int MaxJobs = 2048;
   localparam longint unsigned StepLimit = 200_000;
 
   bit          monitor_on;

@@ -174,7 +174,7 @@ CM_BUDGET_TESTS := top_cm_perf top_cm_false_alarm
 
 .PHONY: $(CM_TESTS) $(CM_BUDGET_TESTS) list-cm-tests
 
-TESTS += $(CM_TESTS)
+TESTS += $(CM_TESTS) $(CM_BUDGET_TESTS)
 
 $(addprefix top_,$(TOP_CM_TESTS)) $(CM_BUDGET_TESTS): top_%: $(VERIF_OBJ)/Vtb_top
 	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
