@@ -31,7 +31,7 @@
 #define EU_REG_PERF_JOB      0x04Cu
 
 #define EU_ID_VALUE          0x45555250u
-#define EU_VERSION_VALUE     0x00010001u
+#define EU_VERSION_VALUE     0x00010002u
 
 /* ---------------------------------------------------------------------------
  * Register fields
@@ -105,7 +105,7 @@
 #define EU_DESC_CM_IN_BASE   0x98u
 #define EU_DESC_CM_OUT_BASE  0x9Cu
 #define EU_DESC_CM_BASE_HI   0xA0u
-#define EU_DESC_CM_STRIDE    0xA4u
+#define EU_DESC_CM_ROW       0xA4u
 
 /* ---------------------------------------------------------------------------
  * Descriptor fields
@@ -157,14 +157,17 @@
    (((uint32_t)(e_log2) & 0x7u) << 12) | (((uint32_t)(az_scale) & 0x7Fu) << 16) | \
    (((uint32_t)(el_scale) & 0x1Fu) << 24))
 
-#define EU_CM(wlog2, comb)   (((uint32_t)(wlog2) & 0xFu) | (((uint32_t)(comb) & 0x3u) << 8))
-#define EU_CM_BASE_HI(in_base, out_base) \
-  ((uint32_t)(((in_base) >> 32) & 0xFFu) | ((uint32_t)(((out_base) >> 32) & 0xFFu) << 8))
-
+/* Clutter map: CM word, CM_BASE_HI word and map geometry */
+#define EU_CM(wlog2, comb) \
+  (((uint32_t)(wlog2) & 0xFu) | (((uint32_t)(comb) & 0x3u) << 8))
+#define EU_CM_BASE_HI(in_hi, out_hi) \
+  (((uint32_t)(in_hi) & 0xFFu) | (((uint32_t)(out_hi) & 0xFFu) << 8))
 #define EU_CM_COMB_AND       0u
 #define EU_CM_COMB_OR        1u
 #define EU_CM_COMB_ALONE     2u
 #define EU_CM_WORD_BYTES     8u
+#define EU_CM_FRAC_BITS      32
+#define EU_CM_MU_MASK        0x7FFFFFFFFFFFFFFFull
 
 /* Channel table entry, word 1 */
 #define EU_TBL_POS(col, row, en, frac)                                       \

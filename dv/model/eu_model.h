@@ -161,8 +161,6 @@ void eu_range_cfar_line(const uint32_t *power, unsigned r, const eu_desc_t *desc
  * Clutter map
  * --------------------------------------------------------------------------- */
 
-#define EU_CM_MU_MASK 0x7FFFFFFFFFFFFFFFull
-
 /* Both are pure and can be imported over DPI-C under their own names:
  *   import "DPI-C" function longint unsigned eu_cm_update(longint unsigned m,
  *     int unsigned x, int wlog2, int init);
