@@ -14,10 +14,6 @@
 #define CM_SWEEP_RING  1536
 #define CM_SWEEP_CLEAN 40
 
-/* Steady state of the false-alarm map: frames of exponential cells run
- * through the update before the first frame of the block */
-#define CM_STEADY_FRAMES 96
-
 /* ===========================================================================
  * Descriptors and maps
  * =========================================================================== */
@@ -180,13 +176,14 @@ static int cm_active(const eu_desc_t *d) {
  * crosses a range cell per frame and drifts in Doppler, and a cell whose
  * clutter rises in frame rise and stays */
 static void cm_scene(eu_scene_t *s, const eu_desc_t *d, unsigned f, double noise, unsigned rise) {
-  unsigned rs = d->range_start, rc = d->range_count, D = dsize(d);
-  eu_scene_init(s, noise);
-  s->edge_bin  = rs + rc / 2 + 3;
-  s->edge_gain = 4.0;
-  eu_scene_target(s, rs + 4 + (3 * f) % (rc - 8), (double)(D / 4 + f), 6.0 * noise);
-  eu_scene_target(s, rs + rc / 4, (double)((D / 2 + 3 * f) % D), 4.0 * noise);
-  if (f >= rise) eu_scene_target(s, rs + rc / 3, (double)(D / 8), 8.0 * noise);
+  unsigned    rs = d->range_start, rc = d->range_count, D = dsize(d);
+  eu_frames_t frames;
+  eu_frames_init(&frames, noise);
+  eu_frames_edge(&frames, rs + rc / 2 + 3, 4.0);
+  eu_scene_target(&frames.base, rs + rc / 4, (double)(D / 2), 4.0 * noise);
+  eu_frames_mover(&frames, rs + 4, D / 4, 3.0, 1.0, 6.0 * noise);
+  eu_frames_rise(&frames, rs + rc / 3, D / 8, rise, 8.0);
+  eu_frames_scene(&frames, f, D, s);
 }
 
 /* Cube or power map of frame f for one job, into its own input buffers.
@@ -884,25 +881,8 @@ static void case_cm_perf(void) {
   set_knob("stall_pct", 10);
 }
 
-/* Map after frames of exponential cells of the given mean, from an init frame */
-static void cm_steady(const eu_desc_t *d, uint64_t base, double mean, unsigned frames) {
-  for (unsigned k = 0; k < dsize(d); k++) {
-    for (unsigned r = d->range_start; r < d->range_start + d->range_count; r++) {
-      uint64_t m = eu_cm_update(0, eu_mc_cell(&S.rng, mean), (int)d->cm_wlog2, 1);
-      for (unsigned f = 1; f < frames; f++)
-        m = eu_cm_update(m, eu_mc_cell(&S.rng, mean), (int)d->cm_wlog2, 0);
-      cm_put(S.init, cm_addr(base, d, k, r), m);
-    }
-  }
-}
-
-/* Exponential cells against the steady-state map of the same mean, with the
- * clutter-map test alone at W = 3 and the model's Monte Carlo scale */
-#ifndef EU_CM_FALSE_ALARM_M
-#define EU_CM_FALSE_ALARM_M 0u
-#define EU_CM_FALSE_ALARM_E 0u
-#endif
-
+/* Exponential cells against the model's steady-state map of the same mean,
+ * with the clutter-map test alone and the model's Monte Carlo scale */
 #define CM_FALSE_ALARM_MIN 60
 #define CM_FALSE_ALARM_MAX 140
 
@@ -923,17 +903,13 @@ static int post_cm_false_alarm(void) {
            dsize(&j->desc) * j->desc.range_count, j->model_records);
     if (count != j->model_records) errors++;
   }
-  if (EU_CM_FALSE_ALARM_M == 0) {
-    printf("ERROR: no Monte Carlo scale for the clutter-map false-alarm test in the model\n");
-    errors++;
-  }
   int in_range = dut_total >= CM_FALSE_ALARM_MIN && dut_total <= CM_FALSE_ALARM_MAX;
-  printf("%s: %llu false alarms in %llu cells (model %llu), required %d to %d, W 3, alpha "
+  printf("%s: %llu false alarms in %llu cells (model %llu), required %d to %d, W %u, alpha "
          "%u*2^(%u-26), %.1f s from the case build to the check\n",
          in_range && !errors ? "CM FALSE ALARMS" : "ERROR: CM FALSE ALARMS",
          (unsigned long long)dut_total, (unsigned long long)cells,
          (unsigned long long)model_total, CM_FALSE_ALARM_MIN, CM_FALSE_ALARM_MAX,
-         EU_CM_FALSE_ALARM_M, EU_CM_FALSE_ALARM_E,
+         EU_CM_FALSE_ALARM_W, EU_CM_FALSE_ALARM_M, EU_CM_FALSE_ALARM_E,
          (double)(now.tv_sec - cm_fa_start.tv_sec) + 1e-9 * (now.tv_nsec - cm_fa_start.tv_nsec));
   return errors + !in_range;
 }
@@ -948,7 +924,7 @@ static void case_cm_false_alarm(void) {
   d.peak_en   = 0;
   d.combine   = EU_COMBINE_RANGE;
   d.rec_limit = 4096;
-  cm_set(&d, 3, 2, 1.0);
+  cm_set(&d, EU_CM_FALSE_ALARM_W, 2, 1.0);
   d.cm_m     = EU_CM_FALSE_ALARM_M;
   d.cm_e     = EU_CM_FALSE_ALARM_E;
   layout_t l = layout_for(&d);
@@ -956,7 +932,7 @@ static void case_cm_false_alarm(void) {
   cm_place(&d, 0, 0);
   map[0] = d.cm_in_base;
   map[1] = d.cm_out_base;
-  cm_steady(&d, d.cm_in_base, EU_MC_NOISE_MEAN, CM_STEADY_FRAMES);
+  eu_mc_cm_map(S.init, &S.rng, &d, d.cm_in_base, EU_MC_NOISE_MEAN);
   eu_scene_init(&s, EU_MC_NOISE_MEAN);
   for (unsigned f = 0; f < 2; f++) {
     eu_desc_t e = d;
