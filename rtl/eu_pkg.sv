@@ -195,6 +195,12 @@ package eu_pkg;
     RULE_ANG_ALIGN = 8'd17
   } rule_e;
 
+  typedef enum logic [1:0] {
+    CM_COMB_AND   = 2'd0,
+    CM_COMB_OR    = 2'd1,
+    CM_COMB_ALONE = 2'd2
+  } cm_comb_e;
+
   // ===========================================================================
   // Descriptor, as stored in memory
   // ===========================================================================
@@ -304,6 +310,14 @@ package eu_pkg;
     logic [AngAzStages-1:0] az_scale;
     logic [AngElStages-1:0] el_scale;
     logic [AxiAddrW-1:0]   tbl_base;
+    logic                  cm_en;
+    logic                  cm_init;
+    logic [3:0]            cm_wlog2;
+    logic [1:0]            cm_comb;
+    scale_t                cm_scale;
+    logic [AxiAddrW-1:0]   cm_in_base;
+    logic [AxiAddrW-1:0]   cm_out_base;
+    logic [StrideW-1:0]    cm_row_stride;
   } cfg_t;
 
   // ===========================================================================
@@ -441,6 +455,12 @@ package eu_pkg;
     logic [RangeW-1:0] idx;
     logic              line_last;
   } cfe_out_t;
+
+  // estimator output with the clutter-map decision, eu_cm to eu_thr
+  typedef struct packed {
+    cfe_out_t cut;
+    logic     cmflag;
+  } thr_in_t;
 
   typedef struct packed {
     logic                flag;
@@ -645,6 +665,14 @@ package eu_pkg;
     c.az_scale          = desc_word(raw, DwAng)[22:16];
     c.el_scale          = desc_word(raw, DwAng)[28:24];
     c.tbl_base          = {desc_word(raw, DwTblBaseHi)[7:0], desc_word(raw, DwTblBase)};
+    c.cm_en             = 1'b0;
+    c.cm_init           = 1'b0;
+    c.cm_wlog2          = '0;
+    c.cm_comb           = '0;
+    c.cm_scale          = '0;
+    c.cm_in_base        = '0;
+    c.cm_out_base       = '0;
+    c.cm_row_stride     = '0;
     return c;
   endfunction
 

@@ -192,6 +192,7 @@ module eu_top
   logic     cfe_out_valid;
   logic     cfe_out_ready;
   cfe_out_t cfe_out;
+  thr_in_t  thr_in;
 
   logic     dec_valid;
   logic     dec_ready;
@@ -211,6 +212,9 @@ module eu_top
   assign cfe_in        = range_pass ? pk_cfe : nci_cfe;
   assign pk_cfe_ready  = range_pass & cfe_in_ready;
   assign nci_cfe_ready = ~range_pass & cfe_in_ready;
+
+  assign thr_in.cut    = cfe_out;
+  assign thr_in.cmflag = 1'b0;
 
   assign units_idle = rd_idle & wr_idle & ~ct_busy & ~fft_busy & ~nci_busy & ~cfe_busy
                     & ~thr_busy & ~pk_busy & ~det_busy & ~ang_busy;
@@ -523,7 +527,7 @@ module eu_top
     .flush_i      (flush),
     .in_valid_i   (cfe_out_valid),
     .in_ready_o   (cfe_out_ready),
-    .in_i         (cfe_out),
+    .in_i         (thr_in),
     .dec_valid_o  (dec_valid),
     .dec_ready_i  (dec_ready),
     .dec_o        (dec),

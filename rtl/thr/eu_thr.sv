@@ -14,7 +14,7 @@ module eu_thr
     input  logic     flush_i,
     input  logic     in_valid_i,
     output logic     in_ready_o,
-    input  cfe_out_t in_i,
+    input  thr_in_t  in_i,
     output logic     dec_valid_o,
     input  logic     dec_ready_i,
     output dop_dec_t dec_o,
@@ -130,13 +130,14 @@ module eu_thr
   logic     s1_valid_q;
   cfe_out_t s1_q;
   logic     s1_range_q;
+  logic     s1_cmflag_q;
   scale_t   s1_scale_q;
   scale_t   scale_in;
 
   always_comb begin
     if (!range_pass_i) begin
       scale_in = cfg_i.dcfar.scale;
-    end else if (in_i.side == SIDE_BOTH) begin
+    end else if (in_i.cut.side == SIDE_BOTH) begin
       scale_in = cfg_i.rcfar.scale;
     end else begin
       scale_in = cfg_i.rcfar.edge_scale;
@@ -145,9 +146,10 @@ module eu_thr
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      s1_q       <= in_i;
-      s1_range_q <= range_pass_i;
-      s1_scale_q <= scale_in;
+      s1_q        <= in_i.cut;
+      s1_range_q  <= range_pass_i;
+      s1_cmflag_q <= in_i.cmflag;
+      s1_scale_q  <= scale_in;
     end
   end
 
@@ -158,6 +160,7 @@ module eu_thr
   logic                 s2_valid_q;
   cfe_out_t             s2_q;
   logic                 s2_range_q;
+  logic                 s2_cmflag_q;
   logic     [ ExpW-1:0] s2_expo_q;
   logic     [PartW-1:0] s2_part_lo_q;
   logic     [PartW-1:0] s2_part_hi_q;
@@ -167,6 +170,7 @@ module eu_thr
     if (s1_valid_q) begin
       s2_q          <= s1_q;
       s2_range_q    <= s1_range_q;
+      s2_cmflag_q   <= s1_cmflag_q;
       s2_expo_q     <= s1_scale_q.expo;
       s2_part_lo_q  <= s1_scale_q.mant * s1_q.z[SplitW-1:0];
       s2_part_hi_q  <= s1_scale_q.mant * s1_q.z[ZW-1:SplitW];
@@ -184,6 +188,7 @@ module eu_thr
   logic                    s3_valid_q;
   cfe_out_t                s3_q;
   logic                    s3_range_q;
+  logic                    s3_cmflag_q;
   logic     [    ExpW-1:0] s3_expo_q;
   logic     [ProductW-1:0] s3_product_q;
   logic     [    LhsW-1:0] s3_lhs_q;
@@ -197,6 +202,7 @@ module eu_thr
     if (s2_valid_q) begin
       s3_q <= s2_q;
       s3_range_q <= s2_range_q;
+      s3_cmflag_q <= s2_cmflag_q;
       s3_expo_q <= s2_expo_q;
       s3_product_q <= ProductW'(s2_part_lo_q) + (ProductW'(s2_part_hi_q) << SplitW);
       s3_lhs_q      <= below_bias ? (LhsW'(s2_q.power) << (ExpW'(ScaleBias) - s2_expo_q))
@@ -213,6 +219,7 @@ module eu_thr
   logic                s4_valid_q;
   cfe_out_t            s4_q;
   logic                s4_range_q;
+  logic                s4_cmflag_q;
   logic     [ExpW-1:0] s4_expo_q;
   logic                s4_detect_q;
   logic                s4_product_zero_q;
@@ -226,6 +233,7 @@ module eu_thr
     if (s3_valid_q) begin
       s4_q              <= s3_q;
       s4_range_q        <= s3_range_q;
+      s4_cmflag_q       <= s3_cmflag_q;
       s4_expo_q         <= s3_expo_q;
       s4_detect_q       <= (CmpW'(s3_lhs_q) > rhs);
       s4_product_zero_q <= (s3_product_q == '0);
@@ -255,6 +263,8 @@ module eu_thr
 
   logic signed [MarginCalcW-1:0] diff;
   logic        [    MarginW-1:0] margin;
+  logic                          combined;
+  logic                          cm_used;
   logic                          candidate;
   entry_t                        entry;
 
@@ -272,11 +282,26 @@ module eu_thr
 
   always_comb begin
     case (cfg_i.combine)
-      COMBINE_AND:     candidate = s4_q.dflag && s4_detect_q;
-      COMBINE_OR:      candidate = s4_q.dflag || s4_detect_q;
-      COMBINE_DOPPLER: candidate = s4_q.dflag;
-      default:         candidate = s4_detect_q;
+      COMBINE_AND:     combined = s4_q.dflag && s4_detect_q;
+      COMBINE_OR:      combined = s4_q.dflag || s4_detect_q;
+      COMBINE_DOPPLER: combined = s4_q.dflag;
+      default:         combined = s4_detect_q;
     endcase
+  end
+
+  // Clutter-map term
+  assign cm_used = s4_range_q && cfg_i.cm_en && !cfg_i.cm_init;
+
+  always_comb begin
+    if (!cm_used) begin
+      candidate = combined;
+    end else begin
+      case (cm_comb_e'(cfg_i.cm_comb))
+        CM_COMB_AND: candidate = combined && s4_cmflag_q;
+        CM_COMB_OR:  candidate = combined || s4_cmflag_q;
+        default:     candidate = s4_cmflag_q;
+      endcase
+    end
   end
 
   always_comb begin
@@ -382,7 +407,7 @@ module eu_thr
   // Assertions
   // ===========================================================================
 
-  // Only the CFAR, scale and combine fields of the configuration are used
+  // Only the CFAR, scale, combine and clutter-map mode fields of the configuration are used
   cfg_t unused_cfg;
   logic unused_idx_high;
 
@@ -406,8 +431,12 @@ module eu_thr
   `EU_ASSERT(queue_within_pending, queue_count <= pending_q)
   `EU_ASSERT(push_has_room, queue_push |-> queue_ready)
   `EU_ASSERT(pop_has_credit, (queue_pop || queue_skip) |-> (pending_q != '0))
-  `EU_ASSERT(doppler_idx_in_range, accept && !range_pass_i |-> (in_i.idx < RangeW'(MaxChirps)))
-  `EU_ASSERT(doppler_two_sided, accept && !range_pass_i |-> (in_i.side == SIDE_BOTH))
+  `EU_ASSERT(doppler_idx_in_range,
+             accept && !range_pass_i |-> (in_i.cut.idx < RangeW'(MaxChirps)))
+  `EU_ASSERT(doppler_two_sided, accept && !range_pass_i |-> (in_i.cut.side == SIDE_BOTH))
+  `EU_ASSERT(cmflag_clear_outside_range, accept && !range_pass_i |-> !in_i.cmflag)
+  `EU_ASSERT(cmflag_clear_without_map, accept && !cfg_i.cm_en |-> !in_i.cmflag)
+  `EU_ASSERT(cm_comb_known, cm_used |-> (cfg_i.cm_comb <= 2'(CM_COMB_ALONE)))
   `EU_ASSERT_INIT(margin_bound_fits,
                   (MarginHigh < 2 ** (MarginW - 1)) && (MarginLow >= -(2 ** (MarginW - 1))))
   `EU_ASSERT(

@@ -36,6 +36,7 @@ module tb_cfe;
   logic        cfe_valid;
   logic        cfe_ready;
   cfe_out_t    cfe_data;
+  thr_in_t     thr_data;
   logic        thr_valid;
   logic        thr_ready;
   logic        gate;
@@ -77,6 +78,17 @@ module tb_cfe;
   assign thr_valid = cfe_valid && gate;
   assign cfe_ready = thr_ready && gate;
 
+  // Clutter-map flag of a cell, a parity of its power and index bits chosen
+  // per job, so it holds still while the cell waits
+  logic [PowerW-1:0] cm_power_mask;
+  logic [RangeW-1:0] cm_idx_mask;
+  logic              cm_invert;
+  logic              cm_drive;
+
+  assign thr_data.cut    = cfe_data;
+  assign thr_data.cmflag = cm_drive && (^(cfe_data.power & cm_power_mask)
+                                      ^ ^(cfe_data.idx & cm_idx_mask) ^ cm_invert);
+
   eu_thr u_thr (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -85,7 +97,7 @@ module tb_cfe;
       .flush_i     (flush),
       .in_valid_i  (thr_valid),
       .in_ready_o  (thr_ready),
-      .in_i        (cfe_data),
+      .in_i        (thr_data),
       .dec_valid_o (dec_valid),
       .dec_ready_i (dec_ready),
       .dec_o       (dec),
@@ -109,6 +121,8 @@ module tb_cfe;
   int unsigned cand_checks;
   int unsigned marker_checks;
   int unsigned equal_rank_checks;
+  int unsigned cm_checks;
+  int unsigned cm_changes;
 
   // Statistic Z of section 10.2 from the reference cells of each used side
   function automatic u64_t model_z(input u64_t lead[$], input u64_t lag[$], input int mode,
@@ -347,12 +361,28 @@ module tb_cfe;
         exp_dec_q.push_back(d);
       end else begin
         bit pick;
+        bit cmflag;
+        bit final_pick;
         case (cfg.combine)
           COMBINE_AND:     pick = dflag[cut] && detect;
           COMBINE_OR:      pick = dflag[cut] || detect;
           COMBINE_DOPPLER: pick = dflag[cut];
           default:         pick = detect;
         endcase
+
+        // Clutter-map term, left out with CM_INIT
+        cmflag = (^(PowerW'(x[cut]) & cm_power_mask)) ^ (^(RangeW'(cut) & cm_idx_mask)) ^ cm_invert;
+        final_pick = pick;
+        if (cfg.cm_en && !cfg.cm_init) begin
+          case (cfg.cm_comb)
+            2'd0:    final_pick = pick && cmflag;
+            2'd1:    final_pick = pick || cmflag;
+            default: final_pick = cmflag;
+          endcase
+          cm_checks++;
+          if (final_pick != pick) cm_changes++;
+        end
+        pick = final_pick;
         if (pick) begin
           cand_t k;
           k.cand      = 1'b1;
@@ -591,6 +621,15 @@ module tb_cfe;
     cfg.dcfar       = random_cfar(range ? 72 : 255, 1'b0);
     cfg.rcfar       = random_cfar(range ? 72 : 72, 1'b1);
     range_pass      = range;
+    cfg.cm_en       = ($urandom_range(2) != 0);
+    cfg.cm_init     = ($urandom_range(3) == 0);
+    cfg.cm_comb     = 2'($urandom_range(2));
+    cfg.cm_wlog2    = 4'($urandom_range(1, 8));
+    cfg.cm_scale    = scale_t'($urandom);
+    cm_power_mask   = PowerW'($urandom);
+    cm_idx_mask     = RangeW'($urandom);
+    cm_invert       = 1'($urandom_range(1));
+    cm_drive        = range && cfg.cm_en;
     c               = range ? cfg.rcfar : cfg.dcfar;
     unused_scales   = '{c.scale, c.edge_scale};
     ref_cells       = int'(c.ref_cells);
@@ -639,9 +678,10 @@ module tb_cfe;
     input_stalls = 0;
 
     $display(
-        "job %0d: %s%s P=%0d G=%0d mode=%0d n=%0d k=%0d ke=%0d length=%0d lines=%0d rate=%0d%s",
+        "job %0d: %s%s P=%0d G=%0d mode=%0d n=%0d k=%0d ke=%0d length=%0d lines=%0d rate=%0d%s%s",
         job, range ? "range" : "doppler", one_side ? " one-sided" : "", c.ref_cells, c.guard,
         c.mode, 1 << c.group_log2, c.rank, c.edge_rank, length, lines, in_rate,
+        !cfg.cm_en ? "" : cfg.cm_init ? " cm-init" : $sformatf(" cm-comb=%0d", cfg.cm_comb),
         (disturb == 8) ? " flush" : (disturb == 9) ? " reset" : "");
 
     if (disturb >= 8) begin
@@ -701,6 +741,10 @@ module tb_cfe;
     flush  = 1'b0;
     cfg    = '0;
     range_pass = 1'b0;
+    cm_drive = 1'b0;
+    cm_power_mask = '0;
+    cm_idx_mask = '0;
+    cm_invert = 1'b0;
     in_rate = 100;
     gate_rate = 100;
     ready_rate = 100;
@@ -714,7 +758,10 @@ module tb_cfe;
     $display("checked %0d statistics, %0d Doppler decisions, %0d candidates, %0d row ends",
              z_checks, dec_checks, cand_checks, marker_checks);
     $display("%0d censored sums at k = p", equal_rank_checks);
-    if (z_checks < 1000 || dec_checks < 100 || cand_checks < 50 || marker_checks < 10) begin
+    $display("%0d cells with the clutter-map term, %0d decisions changed by it", cm_checks,
+             cm_changes);
+    if (z_checks < 1000 || dec_checks < 100 || cand_checks < 50 || marker_checks < 10
+        || cm_checks < 1000 || cm_changes < 100) begin
       $display("TEST FAILED: too few checks");
       errors++;
     end
