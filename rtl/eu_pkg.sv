@@ -341,7 +341,7 @@ package eu_pkg;
   localparam int unsigned RdRow      = 3;
   localparam int unsigned RdGather   = 4;
   localparam int unsigned RdOutstand = 32;
-  localparam int unsigned RunElemW   = 11;  // 1 to 1024 elements
+  localparam int unsigned RunElemW   = 12;  // 1 to 2048 elements
   localparam int unsigned RsvElemW   = 7;   // 1 to 64 elements
 
   // three-dimensional fetch of 4-byte elements

@@ -110,7 +110,8 @@ module fv_rd
       if (cmd_valid_i[client]) begin
         assume (cmd_i[client].addr[1:0] == '0);
         assume (cmd_i[client].addr[AxiAddrW-1:HighBit] == '0);
-        assume ((cmd_i[client].run_elems != '0) && (32'(cmd_i[client].run_elems) <= MaxRange));
+        assume ((cmd_i[client].run_elems != '0)
+                && (32'(cmd_i[client].run_elems) <= 2 * MaxRange));
         assume ((cmd_i[client].runs1 != '0) && (cmd_i[client].runs2 != '0));
       end
     end

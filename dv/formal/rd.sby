@@ -5,7 +5,7 @@
 #   rst_ni is low in the first cycle only, as the AXI subordinate is reset
 #   with the block.
 #   A client command has a word-aligned address below 16 KB (the page walk
-#   uses the low 12 bits, and the carry above them is kept), 1 to 1,024
+#   uses the low 12 bits, and the carry above them is kept), 1 to 2,048
 #   elements per run and at least one run in each dimension, and stays valid
 #   and unchanged until accepted, except that a flush may withdraw it.
 #   Reservation readiness, read data and responses are free. flush_i is free

@@ -146,7 +146,7 @@ module eu_pk
   always_comb begin
     cmd_o           = '0;
     cmd_o.addr      = row_addr_q;
-    cmd_o.run_elems = cfg_i.range_count;
+    cmd_o.run_elems = RunElemW'(cfg_i.range_count);
     cmd_o.runs1     = 10'd1;
     cmd_o.runs2     = ChanCntW'(1);
   end

@@ -95,11 +95,11 @@ module eu_rd
   logic [RdClients-1:0] gen_cmd_last;
   logic [RdClients-1:0] gen_gather;
 
-  // Descriptor, window and power-map row fetches are single runs and gathers
-  // walk two dimensions
+  // Descriptor and power-map row fetches are single runs. Gathers and the
+  // clutter-map rows of the window client walk two dimensions.
   for (genvar client = 0; client < RdClients; client++) begin : gen_client
     eu_rd_gen #(
-        .Dims((client == RdTile) ? 3 : (client == RdGather) ? 2 : 1)
+        .Dims((client == RdTile) ? 3 : (client == RdGather || client == RdWindow) ? 2 : 1)
     ) u_gen (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

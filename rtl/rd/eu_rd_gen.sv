@@ -205,7 +205,7 @@ module eu_rd_gen
              rsv_valid_o && !rsv_ready_i && !flush_i |=> flush_i || (rsv_valid_o && $stable(rsv_o)))
   `EU_ASSERT(cmd_elements,
              accept |-> (cmd_i.run_elems != '0) && (cmd_i.runs1 != '0) && (cmd_i.runs2 != '0))
-  `EU_ASSERT(cmd_run_size, accept |-> (32'(cmd_i.run_elems) <= MaxRange))
+  `EU_ASSERT(cmd_run_size, accept |-> (32'(cmd_i.run_elems) <= 2 * MaxRange))
   `EU_ASSERT(cmd_dims,
              accept |-> ((Dims > 1) || (cmd_i.runs1 == 10'd1)) && ((Dims > 2) || (cmd_i.runs2 == 1)))
   `EU_ASSERT(cmd_word_aligned, accept |-> (cmd_i.addr[1:0] == 2'b00))

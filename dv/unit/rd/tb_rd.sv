@@ -324,6 +324,25 @@ module tb_rd;
       return command;
     end
 
+    // Clutter-map rows on the window client: 2R elements from an 8-byte
+    // boundary, D rows at a 16-byte stride of at least 8R bytes
+    if (client == RdWindow && coin(40)) begin
+      offset          = 8 * (offset / 8);
+      command.addr    = base + AxiAddrW'(offset);
+      command.gather  = 1'b0;
+      if (coin(25)) begin
+        command.run_elems = RunElemW'(2 * (1 + $urandom % 1024));
+        command.runs1     = 10'(1 + $urandom % 3);
+      end else begin
+        command.run_elems = RunElemW'(2 * (1 + $urandom % 24));
+        command.runs1     = 10'(coin(30) ? 512 : 1 + $urandom % 512);
+      end
+      command.stride1 = 16 * ((4 * int'(command.run_elems) + 15) / 16 + $urandom % 8);
+      command.runs2   = 1;
+      command.stride2 = 0;
+      return command;
+    end
+
     command.gather = coin(15);
     pick = $urandom % 10;
     if (pick < 5) begin
@@ -782,6 +801,43 @@ module tb_rd;
     end
   endtask
 
+  // One clutter-map read on the window client from an unaligned range start,
+  // at long latency with the room of the prefetch queue
+  task automatic map_read(input string name, input int unsigned elems, input int unsigned rows);
+    longint unsigned start;
+    int unsigned     done_before;
+    real             rate;
+    settings(100, 100, 100, 120, 200, 0);
+    directed_cmd = '{
+        addr: region_base(RdWindow) + AxiAddrW'(8 * 237),
+        run_elems: RunElemW'(elems),
+        runs1: 10'(rows),
+        stride1: 32'(16 * ((4 * elems + 15) / 16)),
+        runs2: ChanCntW'(1),
+        stride2: '0,
+        gather: 1'b0
+    };
+    done_before           = commands_done;
+    room[RdWindow]        = room[RdWindow] + 2048;
+    start                 = cycle;
+    directed_mode         = 1'b1;
+    directed_pending      = 1'b1;
+    enable                = '0;
+    enable[RdWindow]      = 1'b1;
+    while (directed_pending) begin
+      @(negedge clk);
+    end
+    drain(name);
+    enable         = '0;
+    directed_mode  = 1'b0;
+    room[RdWindow] = room[RdWindow] - 2048;
+    rate           = real'(4 * elems * rows) / real'(cycle - start);
+    $display("%s: %0d rows of %0d elements, %0.2f bytes per cycle", name, rows, elems, rate);
+    if (commands_done != done_before + 1) begin
+      fail($sformatf("%s: %0d commands completed, expected 1", name, commands_done - done_before));
+    end
+  endtask
+
   initial begin
     rst_n           = 1'b0;
     flush           = 1'b0;
@@ -837,6 +893,10 @@ module tb_rd;
     // error response in the first burst after a reset
     first_burst_fault("first burst fails, one beat", RdRow, RunElemW'(4));
     first_burst_fault("first burst fails, five beats", RdTile, RunElemW'(17));
+
+    // clutter-map reads at the largest run and the most rows
+    map_read("map rows, longest run", 2 * MaxRange, 6);
+    map_read("map rows, most rows", 48, MaxChirps);
 
     // corner-turn stream at long latency
     outstanding_max = 0;
