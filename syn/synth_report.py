@@ -11,7 +11,8 @@ import sys
 
 SRAM_LIMIT_BITS = 704 * 1024
 CELL_LIMIT_UM2 = 40000.0
-UNITS = ['job', 'rd', 'wr', 'ct', 'fft', 'nci', 'cfe', 'thr', 'pk', 'det', 'ang']
+UNITS = ['job', 'rd', 'wr', 'ct', 'fft', 'nci', 'cfe', 'cm', 'thr', 'pk', 'det', 'ang']
+UNIT_LIMIT_UM2 = {'eu_cm': 1000.0}
 
 CELL_RE = re.compile(r'^\s*cell\s*\(\s*"?([\w$]+)"?\s*\)')
 AREA_RE = re.compile(r'^\s*area\s*:\s*([0-9.eE+-]+)')
@@ -104,6 +105,10 @@ def main():
         failures.append('no SRAM macros in the netlist')
     if total_area > CELL_LIMIT_UM2 and whole:
         failures.append(f'standard-cell area {total_area:.1f} um2 exceeds the limit of {CELL_LIMIT_UM2:.0f} um2')
+    for unit, limit in UNIT_LIMIT_UM2.items():
+        unit_area = sum(row[1] for row in rows if row[0] == unit)
+        if unit_area > limit and whole:
+            failures.append(f'{unit} area {unit_area:.1f} um2 exceeds its limit of {limit:.0f} um2')
     if sram_bits > SRAM_LIMIT_BITS and whole:
         failures.append(f'SRAM {sram_bits / 1024:.1f} kbit exceeds the limit of {SRAM_LIMIT_BITS // 1024} kbit')
     lines.append(f'Standard-cell area {total_area:.1f} um2, limit {CELL_LIMIT_UM2:.0f} um2')

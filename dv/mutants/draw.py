@@ -11,12 +11,13 @@ import subprocess
 import sys
 import tempfile
 
-UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "thr", "pk", "det", "ang"]
+UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "thr", "pk", "det", "ang", "cm"]
 
 # Rows per unit. The first draw took three from each of the ten units of
-# release 1.0, and eu_ang's four were added by a later draw.
+# release 1.0, and eu_ang's four and eu_cm's four were added by later draws.
 SHARE = {unit: 3 for unit in UNITS}
 SHARE["ang"] = 4
+SHARE["cm"] = 4
 PER_CLASS = sum(SHARE.values()) // 2
 
 UNIT_TEST = {
@@ -31,6 +32,7 @@ UNIT_TEST = {
     "pk": "tb_pkdet",
     "det": "tb_pkdet",
     "ang": "tb_ang",
+    "cm": "tb_cm",
 }
 
 # Fault operators, in this fixed order
