@@ -431,8 +431,7 @@ module eu_thr
   `EU_ASSERT(queue_within_pending, queue_count <= pending_q)
   `EU_ASSERT(push_has_room, queue_push |-> queue_ready)
   `EU_ASSERT(pop_has_credit, (queue_pop || queue_skip) |-> (pending_q != '0))
-  `EU_ASSERT(doppler_idx_in_range,
-             accept && !range_pass_i |-> (in_i.cut.idx < RangeW'(MaxChirps)))
+  `EU_ASSERT(doppler_idx_in_range, accept && !range_pass_i |-> (in_i.cut.idx < RangeW'(MaxChirps)))
   `EU_ASSERT(doppler_two_sided, accept && !range_pass_i |-> (in_i.cut.side == SIDE_BOTH))
   `EU_ASSERT(cmflag_clear_outside_range, accept && !range_pass_i |-> !in_i.cmflag)
   `EU_ASSERT(cmflag_clear_without_map, accept && !cfg_i.cm_en |-> !in_i.cmflag)

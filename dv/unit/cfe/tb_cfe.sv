@@ -85,7 +85,7 @@ module tb_cfe;
   logic              cm_invert;
   logic              cm_drive;
 
-  assign thr_data.cut    = cfe_data;
+  assign thr_data.cut = cfe_data;
   assign thr_data.cmflag = cm_drive && (^(cfe_data.power & cm_power_mask)
                                       ^ ^(cfe_data.idx & cm_idx_mask) ^ cm_invert);
 

@@ -327,9 +327,9 @@ module tb_rd;
     // Clutter-map rows on the window client: 2R elements from an 8-byte
     // boundary, D rows at a 16-byte stride of at least 8R bytes
     if (client == RdWindow && coin(40)) begin
-      offset          = 8 * (offset / 8);
-      command.addr    = base + AxiAddrW'(offset);
-      command.gather  = 1'b0;
+      offset         = 8 * (offset / 8);
+      command.addr   = base + AxiAddrW'(offset);
+      command.gather = 1'b0;
       if (coin(25)) begin
         command.run_elems = RunElemW'(2 * (1 + $urandom % 1024));
         command.runs1     = 10'(1 + $urandom % 3);
@@ -817,13 +817,13 @@ module tb_rd;
         stride2: '0,
         gather: 1'b0
     };
-    done_before           = commands_done;
-    room[RdWindow]        = room[RdWindow] + 2048;
-    start                 = cycle;
-    directed_mode         = 1'b1;
-    directed_pending      = 1'b1;
-    enable                = '0;
-    enable[RdWindow]      = 1'b1;
+    done_before      = commands_done;
+    room[RdWindow]   = room[RdWindow] + 2048;
+    start            = cycle;
+    directed_mode    = 1'b1;
+    directed_pending = 1'b1;
+    enable           = '0;
+    enable[RdWindow] = 1'b1;
     while (directed_pending) begin
       @(negedge clk);
     end
