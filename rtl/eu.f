@@ -12,6 +12,7 @@ rtl/common/eu_rr_arb.sv
 -f rtl/fft/fft.f
 -f rtl/nci/nci.f
 -f rtl/cfe/cfe.f
+-f rtl/cm/cm.f
 -f rtl/thr/thr.f
 -f rtl/pk/pk.f
 -f rtl/det/det.f

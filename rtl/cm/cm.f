@@ -1,0 +1,1 @@
+rtl/cm/eu_cm.sv
