@@ -519,7 +519,7 @@ package eu_pkg;
 
   // eu_nci's accumulator banks 0 to LoanBanks-1 are lent. Each is a 256 x 32
   // single-port RAM whose read data follows the request by one cycle.
-  localparam int unsigned LoanBanks  = 18;
+  localparam int unsigned LoanBanks  = 26;
   localparam int unsigned LoanRowW   = 8;
   localparam int unsigned LoanWordW  = 32;
   localparam int unsigned BankTable  = 0;   // g even, g odd, position even, position odd
@@ -528,6 +528,8 @@ package eu_pkg;
   localparam int unsigned BankHold   = 14;  // snapshot holds, one per record
   localparam int unsigned AngBanks   = 14;  // banks 0 to 13 belong to eu_ang
   localparam int unsigned HoldBanks  = 4;   // banks 14 to 17 belong to eu_det
+  localparam int unsigned BankCm     = 18;  // clutter-map prefetch queue
+  localparam int unsigned CmBanks    = 8;   // banks 18 to 25 belong to eu_cm
 
   typedef struct packed {
     logic                 req;

@@ -103,6 +103,7 @@ module eu_top
   logic                  fft_busy;
   logic                  nci_busy;
   logic                  cfe_busy;
+  logic                  cm_busy;
   logic                  thr_busy;
   logic                  pk_busy;
   logic                  det_busy;
@@ -154,6 +155,15 @@ module eu_top
   logic                     tbl_rsv_ready;
   logic                     tbl_data_valid;
 
+  // and, once the channel table is in, the clutter-map read
+  logic                     map_grant_q;
+  logic                     map_cmd_valid;
+  logic                     map_cmd_ready;
+  rd_cmd_t                  map_cmd;
+  logic                     map_rsv_valid;
+  logic                     map_rsv_ready;
+  logic                     map_data_valid;
+
   // ===========================================================================
   // Write engine clients
   // ===========================================================================
@@ -168,6 +178,24 @@ module eu_top
   logic                     wr_ack_err;
   logic                     wr_err_valid;
   axi_err_t                 wr_err;
+  logic                     wr_path_idle;
+
+  // The power-map client carries eu_nci's write-out outside the range pass
+  // and the clutter-map write in it
+  logic                     pm_cmd_valid;
+  logic                     pm_cmd_ready;
+  wr_cmd_t                  pm_cmd;
+  logic                     pm_beat_valid;
+  logic                     pm_beat_ready;
+  wr_beat_t                 pm_beat;
+  logic                     pm_ack_valid;
+  logic                     map_wr_cmd_valid;
+  logic                     map_wr_cmd_ready;
+  wr_cmd_t                  map_wr_cmd;
+  logic                     map_wr_beat_valid;
+  logic                     map_wr_beat_ready;
+  wr_beat_t                 map_wr_beat;
+  logic                     map_wr_ack_valid;
 
   // ===========================================================================
   // Data streams
@@ -192,6 +220,8 @@ module eu_top
   logic     cfe_out_valid;
   logic     cfe_out_ready;
   cfe_out_t cfe_out;
+  logic     thr_in_valid;
+  logic     thr_in_ready;
   thr_in_t  thr_in;
 
   logic     dec_valid;
@@ -213,32 +243,87 @@ module eu_top
   assign pk_cfe_ready  = range_pass & cfe_in_ready;
   assign nci_cfe_ready = ~range_pass & cfe_in_ready;
 
-  assign thr_in.cut    = cfe_out;
-  assign thr_in.cmflag = 1'b0;
-
   assign units_idle = rd_idle & wr_idle & ~ct_busy & ~fft_busy & ~nci_busy & ~cfe_busy
-                    & ~thr_busy & ~pk_busy & ~det_busy & ~ang_busy;
+                    & ~cm_busy & ~thr_busy & ~pk_busy & ~det_busy & ~ang_busy;
+
+  // eu_cm can hold map words that eu_wr has not taken yet, so the range pass
+  // may drain only once eu_cm is idle too
+  assign wr_path_idle = wr_idle & ~cm_busy;
 
   // ===========================================================================
   // Window client, by pass
   // ===========================================================================
 
-  assign rd_cmd_valid[RdWindow] = range_pass ? tbl_cmd_valid : win_cmd_valid;
-  assign rd_cmd[RdWindow]       = range_pass ? tbl_cmd : win_cmd;
-  assign rd_rsv_ready[RdWindow] = range_pass ? tbl_rsv_ready : win_rsv_ready;
-  assign win_cmd_ready          = ~range_pass & rd_cmd_ready[RdWindow];
-  assign win_rsv_valid          = ~range_pass & rd_rsv_valid[RdWindow];
-  assign win_data_valid         = ~range_pass & rd_data_valid[RdWindow];
-  assign tbl_cmd_ready          = range_pass & rd_cmd_ready[RdWindow];
-  assign tbl_rsv_valid          = range_pass & rd_rsv_valid[RdWindow];
-  assign tbl_data_valid         = range_pass & rd_data_valid[RdWindow];
+  // The map read waits for the channel table, whose last beat hands the
+  // client over. Without ANG_EN it is eu_cm's from the range pass's second
+  // cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_grant_q <= 1'b0;
+    end else if (!range_pass || rng_start) begin
+      map_grant_q <= 1'b0;
+    end else if (!cfg.ang_en || (tbl_data_valid && rd_data.last)) begin
+      map_grant_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!range_pass) begin
+      rd_cmd_valid[RdWindow] = win_cmd_valid;
+      rd_cmd[RdWindow]       = win_cmd;
+      rd_rsv_ready[RdWindow] = win_rsv_ready;
+    end else if (!map_grant_q) begin
+      rd_cmd_valid[RdWindow] = tbl_cmd_valid;
+      rd_cmd[RdWindow]       = tbl_cmd;
+      rd_rsv_ready[RdWindow] = tbl_rsv_ready;
+    end else begin
+      rd_cmd_valid[RdWindow] = map_cmd_valid;
+      rd_cmd[RdWindow]       = map_cmd;
+      rd_rsv_ready[RdWindow] = map_rsv_ready;
+    end
+  end
+
+  assign win_cmd_ready  = ~range_pass & rd_cmd_ready[RdWindow];
+  assign win_rsv_valid  = ~range_pass & rd_rsv_valid[RdWindow];
+  assign win_data_valid = ~range_pass & rd_data_valid[RdWindow];
+  assign tbl_cmd_ready  = range_pass & ~map_grant_q & rd_cmd_ready[RdWindow];
+  assign tbl_rsv_valid  = range_pass & ~map_grant_q & rd_rsv_valid[RdWindow];
+  assign tbl_data_valid = range_pass & ~map_grant_q & rd_data_valid[RdWindow];
+  assign map_cmd_ready  = range_pass & map_grant_q & rd_cmd_ready[RdWindow];
+  assign map_rsv_valid  = range_pass & map_grant_q & rd_rsv_valid[RdWindow];
+  assign map_data_valid = range_pass & map_grant_q & rd_data_valid[RdWindow];
 
   `EU_ASSERT(window_load_outside_range, win_cmd_valid |-> !range_pass)
   `EU_ASSERT(table_load_in_range, tbl_cmd_valid |-> range_pass)
   `EU_ASSERT(window_client_idle_at_switch, (range_pass != $past(range_pass)) |-> rd_idle)
+  `EU_ASSERT(table_before_map, tbl_cmd_valid |-> !map_grant_q)
+  `EU_ASSERT(map_read_after_table, map_cmd_valid |-> range_pass && map_grant_q)
+  `EU_ASSERT(map_read_needs_map, map_cmd_valid |-> cfg.cm_en && !cfg.cm_init)
+  `EU_ASSERT(table_loaded_at_handover, map_grant_q |-> !tbl_rsv_ready)
 
   // ===========================================================================
-  // Lent banks: 0 to AngBanks-1 to eu_ang, the snapshot holds to eu_det
+  // Power-map write client, by pass
+  // ===========================================================================
+
+  assign wr_cmd_valid[WrPm]  = range_pass ? map_wr_cmd_valid : pm_cmd_valid;
+  assign wr_cmd[WrPm]        = range_pass ? map_wr_cmd : pm_cmd;
+  assign wr_beat_valid[WrPm] = range_pass ? map_wr_beat_valid : pm_beat_valid;
+  assign wr_beat[WrPm]       = range_pass ? map_wr_beat : pm_beat;
+  assign pm_cmd_ready        = ~range_pass & wr_cmd_ready[WrPm];
+  assign pm_beat_ready       = ~range_pass & wr_beat_ready[WrPm];
+  assign pm_ack_valid        = ~range_pass & wr_ack_valid[WrPm];
+  assign map_wr_cmd_ready    = range_pass & wr_cmd_ready[WrPm];
+  assign map_wr_beat_ready   = range_pass & wr_beat_ready[WrPm];
+  assign map_wr_ack_valid    = range_pass & wr_ack_valid[WrPm];
+
+  `EU_ASSERT(pm_write_outside_range, (pm_cmd_valid || pm_beat_valid) |-> !range_pass)
+  `EU_ASSERT(map_write_in_range, (map_wr_cmd_valid || map_wr_beat_valid) |-> range_pass)
+  `EU_ASSERT(map_write_needs_map, map_wr_cmd_valid |-> cfg.cm_en)
+  `EU_ASSERT(write_client_idle_at_switch, (range_pass != $past(range_pass)) |-> wr_idle)
+
+  // ===========================================================================
+  // Lent banks: 0 to AngBanks-1 to eu_ang, the snapshot holds to eu_det, the
+  // clutter-map queue to eu_cm
   // ===========================================================================
 
   bank_req_t [ AngBanks-1:0]                ang_bank_req;
@@ -246,10 +331,15 @@ module eu_top
   logic      [ AngBanks-1:0][LoanWordW-1:0] ang_bank_rdata;
   logic      [HoldBanks-1:0][LoanWordW-1:0] hold_rdata;
 
+  bank_req_t [  CmBanks-1:0]                cm_bank_req;
+  logic      [  CmBanks-1:0][LoanWordW-1:0] cm_bank_rdata;
+
   assign loan_req[BankTable+:AngBanks] = ang_bank_req;
   assign loan_req[BankHold+:HoldBanks] = hold_req;
+  assign loan_req[BankCm+:CmBanks]     = cm_bank_req;
   assign ang_bank_rdata                = loan_rdata[BankTable+:AngBanks];
   assign hold_rdata                    = loan_rdata[BankHold+:HoldBanks];
+  assign cm_bank_rdata                 = loan_rdata[BankCm+:CmBanks];
 
   // ===========================================================================
   // Job control, registers and ring
@@ -301,7 +391,7 @@ module eu_top
     .flush_o           (flush),
     .units_idle_i      (units_idle),
     .rd_idle_i         (rd_idle),
-    .wr_idle_i         (wr_idle),
+    .wr_idle_i         (wr_path_idle),
     .loan_o            (loan),
     .ang_start_o       (ang_start),
     .ang_busy_i        (ang_busy),
@@ -479,13 +569,13 @@ module eu_top
     .dec_valid_i     (dec_valid),
     .dec_ready_o     (dec_ready),
     .dec_i           (dec),
-    .pm_cmd_valid_o  (wr_cmd_valid[WrPm]),
-    .pm_cmd_ready_i  (wr_cmd_ready[WrPm]),
-    .pm_cmd_o        (wr_cmd[WrPm]),
-    .pm_beat_valid_o (wr_beat_valid[WrPm]),
-    .pm_beat_ready_i (wr_beat_ready[WrPm]),
-    .pm_beat_o       (wr_beat[WrPm]),
-    .pm_ack_valid_i  (wr_ack_valid[WrPm]),
+    .pm_cmd_valid_o  (pm_cmd_valid),
+    .pm_cmd_ready_i  (pm_cmd_ready),
+    .pm_cmd_o        (pm_cmd),
+    .pm_beat_valid_o (pm_beat_valid),
+    .pm_beat_ready_i (pm_beat_ready),
+    .pm_beat_o       (pm_beat),
+    .pm_ack_valid_i  (pm_ack_valid),
     .pm_ack_err_i    (wr_ack_err),
     .done_o          (dop_done),
     .sat_count_o     (nci_sat),
@@ -516,6 +606,45 @@ module eu_top
   );
 
   // ===========================================================================
+  // Clutter map
+  // ===========================================================================
+
+  eu_cm u_cm (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg),
+    .start_i          (rng_start),
+    .flush_i          (flush),
+    .range_pass_i     (range_pass),
+    .rd_grant_i       (map_grant_q),
+    .rd_cmd_valid_o   (map_cmd_valid),
+    .rd_cmd_ready_i   (map_cmd_ready),
+    .rd_cmd_o         (map_cmd),
+    .rd_rsv_valid_i   (map_rsv_valid),
+    .rd_rsv_ready_o   (map_rsv_ready),
+    .rd_rsv_i         (rd_rsv[RdWindow]),
+    .rd_data_valid_i  (map_data_valid),
+    .rd_data_i        (rd_data),
+    .cell_valid_i     (cfe_out_valid),
+    .cell_ready_o     (cfe_out_ready),
+    .cell_i           (cfe_out),
+    .cell_valid_o     (thr_in_valid),
+    .cell_ready_i     (thr_in_ready),
+    .cell_o           (thr_in),
+    .wr_cmd_valid_o   (map_wr_cmd_valid),
+    .wr_cmd_ready_i   (map_wr_cmd_ready),
+    .wr_cmd_o         (map_wr_cmd),
+    .wr_beat_valid_o  (map_wr_beat_valid),
+    .wr_beat_ready_i  (map_wr_beat_ready),
+    .wr_beat_o        (map_wr_beat),
+    .wr_ack_valid_i   (map_wr_ack_valid),
+    .wr_ack_err_i     (wr_ack_err),
+    .bank_req_o       (cm_bank_req),
+    .bank_rdata_i     (cm_bank_rdata),
+    .busy_o           (cm_busy)
+  );
+
+  // ===========================================================================
   // Threshold and pass combination
   // ===========================================================================
 
@@ -525,8 +654,8 @@ module eu_top
     .cfg_i        (cfg),
     .range_pass_i (range_pass),
     .flush_i      (flush),
-    .in_valid_i   (cfe_out_valid),
-    .in_ready_o   (cfe_out_ready),
+    .in_valid_i   (thr_in_valid),
+    .in_ready_o   (thr_in_ready),
     .in_i         (thr_in),
     .dec_valid_o  (dec_valid),
     .dec_ready_i  (dec_ready),
