@@ -97,6 +97,17 @@ package eu_pkg;
   localparam logic [LqW-1:0] LqOfZero = 16'hFFFF;
 
   // ===========================================================================
+  // Clutter map
+  // ===========================================================================
+
+  localparam int unsigned CmWordW    = 64;  // map word, mu in Q31.32 in bits 62:0
+  localparam int unsigned CmMuW      = 63;
+  localparam int unsigned CmFracW    = 32;
+  localparam int unsigned CmWlog2W   = 4;   // W, 1 to 8
+  localparam int unsigned CmWlog2Min = 1;
+  localparam int unsigned CmWlog2Max = 8;
+
+  // ===========================================================================
   // Arithmetic widths
   // ===========================================================================
 
@@ -192,7 +203,12 @@ package eu_pkg;
     RULE_ANG_SIZE  = 8'd14,
     RULE_ANG_PASS  = 8'd15,
     RULE_ANG_GRID  = 8'd16,
-    RULE_ANG_ALIGN = 8'd17
+    RULE_ANG_ALIGN = 8'd17,
+    RULE_CM_SIZE   = 8'd18,
+    RULE_CM_PASS   = 8'd19,
+    RULE_CM_PARAM  = 8'd20,
+    RULE_CM_ALIGN  = 8'd21,
+    RULE_CM_STRIDE = 8'd22
   } rule_e;
 
   typedef enum logic [1:0] {
@@ -212,10 +228,10 @@ package eu_pkg;
   localparam int unsigned StatusBeats   = 2;
 
   // 256-byte descriptors add words from 0x80, fetched with the first 0x80
-  // bytes as one burst of nine beats
+  // bytes as one run of eleven beats
   localparam int unsigned DescBytesLarge = 256;
-  localparam int unsigned DescLargeBeats = 9;
-  localparam int unsigned DescLargeWords = 36;
+  localparam int unsigned DescLargeBeats = 11;
+  localparam int unsigned DescLargeWords = 44;
   localparam int unsigned DescSizeW      = 9;
 
   // descriptor word offsets (in 32-bit words)
@@ -246,12 +262,20 @@ package eu_pkg;
   localparam int unsigned DwAng       = 32;
   localparam int unsigned DwTblBase   = 33;
   localparam int unsigned DwTblBaseHi = 34;
+  localparam int unsigned DwCm        = 36;
+  localparam int unsigned DwCmScale   = 37;
+  localparam int unsigned DwCmInBase  = 38;
+  localparam int unsigned DwCmOutBase = 39;
+  localparam int unsigned DwCmBaseHi  = 40;
+  localparam int unsigned DwCmStride  = 41;
 
-  // Words 24 to 31 (status) are not used, and words 32 to 35 are zero in a
+  // Words 24 to 31 (status) are not used, and words 32 to 43 are zero in a
   // ring of 128-byte descriptors.
   typedef logic [DescLargeWords*32-1:0] desc_raw_t;
 
-  localparam int unsigned CtrlAngEn = 24;
+  localparam int unsigned CtrlAngEn  = 24;
+  localparam int unsigned CtrlCmEn   = 25;
+  localparam int unsigned CtrlCmInit = 26;
 
   // ===========================================================================
   // Shadow configuration of one job
@@ -311,8 +335,8 @@ package eu_pkg;
     logic [AngElStages-1:0] el_scale;
     logic [AxiAddrW-1:0]   tbl_base;
     logic                  cm_en;
-    logic                  cm_init;
-    logic [3:0]            cm_wlog2;
+    logic                  cm_init;    // low without cm_en
+    logic [CmWlog2W-1:0]   cm_wlog2;
     logic [1:0]            cm_comb;
     scale_t                cm_scale;
     logic [AxiAddrW-1:0]   cm_in_base;
@@ -456,7 +480,7 @@ package eu_pkg;
     logic              line_last;
   } cfe_out_t;
 
-  // estimator output with the clutter-map decision, eu_cm to eu_thr
+  // eu_cm to eu_thr: the estimator output with the clutter-map decision
   typedef struct packed {
     cfe_out_t cut;
     logic     cmflag;
@@ -576,7 +600,7 @@ package eu_pkg;
   localparam logic [ApbAddrW-1:0] RegPerfJob    = 12'h04C;
 
   localparam logic [31:0] IdValue      = 32'h4555_5250;
-  localparam logic [31:0] VersionValue = 32'h0001_0001;
+  localparam logic [31:0] VersionValue = 32'h0001_0002;
 
   localparam int unsigned RingIdxW  = 12;
   localparam int unsigned RingSizeW = 13;
@@ -667,14 +691,15 @@ package eu_pkg;
     c.az_scale          = desc_word(raw, DwAng)[22:16];
     c.el_scale          = desc_word(raw, DwAng)[28:24];
     c.tbl_base          = {desc_word(raw, DwTblBaseHi)[7:0], desc_word(raw, DwTblBase)};
-    c.cm_en             = 1'b0;
-    c.cm_init           = 1'b0;
-    c.cm_wlog2          = '0;
-    c.cm_comb           = '0;
-    c.cm_scale          = '0;
-    c.cm_in_base        = '0;
-    c.cm_out_base       = '0;
-    c.cm_row_stride     = '0;
+    c.cm_en             = w_ctrl[CtrlCmEn];
+    c.cm_init           = w_ctrl[CtrlCmEn] && w_ctrl[CtrlCmInit];
+    c.cm_wlog2          = desc_word(raw, DwCm)[3:0];
+    c.cm_comb           = desc_word(raw, DwCm)[9:8];
+    c.cm_scale.mant     = desc_word(raw, DwCmScale)[15:0];
+    c.cm_scale.expo     = desc_word(raw, DwCmScale)[20:16];
+    c.cm_in_base        = {desc_word(raw, DwCmBaseHi)[7:0], desc_word(raw, DwCmInBase)};
+    c.cm_out_base       = {desc_word(raw, DwCmBaseHi)[15:8], desc_word(raw, DwCmOutBase)};
+    c.cm_row_stride     = desc_word(raw, DwCmStride);
     return c;
   endfunction
 
