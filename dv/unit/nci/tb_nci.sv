@@ -459,6 +459,94 @@ module tb_nci;
   endtask
 
   // ===========================================================================
+  // Bank meets
+  // ===========================================================================
+
+  // A meet is a cycle in which several users choose the same bank for the
+  // next cycle. The bank must then go to the user of highest priority, and
+  // the others retry. The choices are internal to eu_nci.
+
+  typedef logic [31:0] mask_t;
+
+  mask_t       acc_next;
+  mask_t       sweep_want;
+  mask_t       wout_want;
+  mask_t       meet_three_q;
+  mask_t       meet_two_q;
+  int unsigned meet_three;
+  int unsigned meet_two;
+
+  always_comb begin
+    acc_next   = u_dut.acc_next;
+    sweep_want = '0;
+    if (u_dut.u_sweep.flag_head_valid) sweep_want |= mask_t'(1) << u_dut.u_sweep.flag_head.bank;
+    if (u_dut.u_sweep.flag_rd_want) sweep_want |= mask_t'(1) << u_dut.u_sweep.flag_rd_bank;
+    if (u_dut.u_sweep.stream_want) sweep_want |= mask_t'(1) << u_dut.u_sweep.stream_bank;
+    wout_want = u_dut.u_wout.read_want ? u_dut.u_wout.read_mask : '0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meet_three_q <= '0;
+      meet_two_q   <= '0;
+    end else begin
+      mask_t acc_banks;
+      mask_t sweep_banks;
+      mask_t wout_banks;
+      acc_banks   = u_dut.acc_rd_mask | u_dut.acc_wr_mask;
+      sweep_banks = u_dut.flag_rd_mask | u_dut.flag_wr_mask | u_dut.stream_mask;
+      wout_banks  = u_dut.wout_mask;
+
+      // Winners of the meets chosen last cycle
+      if ((acc_banks & meet_three_q) != meet_three_q
+          || ((sweep_banks | wout_banks) & meet_three_q) != '0) begin
+        fail($sformatf("banks %h of a three-way meet not given to the accumulation",
+                       meet_three_q));
+      end
+      if ((sweep_banks & meet_two_q) != meet_two_q || (wout_banks & meet_two_q) != '0) begin
+        fail($sformatf("banks %h of a sweep and write-out meet not given to the sweep",
+                       meet_two_q));
+      end
+
+      meet_three_q <= '0;
+      meet_two_q   <= '0;
+      if (!flush) begin
+        meet_three_q <= acc_next & sweep_want & wout_want;
+        meet_two_q   <= ~acc_next & sweep_want & wout_want;
+        if ((acc_next & sweep_want & wout_want) != '0) meet_three++;
+        if ((sweep_want & wout_want) != '0) meet_two++;
+      end
+    end
+  end
+
+  // Jobs whose users must meet on one bank at least once between them. At
+  // D = 512 the accumulator holds one tile row, and the sweep starts only
+  // after the last write-back of the row, so the accumulation can never meet
+  // the other two there. The sweep and the write-out of the last line still
+  // meet, so those meets are counted instead.
+  task automatic meet_jobs(input string name, input int unsigned log2_bins,
+                           input int unsigned count, input int unsigned chans, input int jobs);
+    int unsigned three_before;
+    int unsigned two_before;
+    int unsigned meets;
+    bit          three_way;
+    three_way    = (log2_bins < 9);
+    three_before = meet_three;
+    two_before   = meet_two;
+    for (int job = 0; job < jobs; job++) begin
+      configure(log2_bins, 0, count, chans, 4);
+      run_job($sformatf("%s_%0d", name, job), 1);
+    end
+    meets = three_way ? meet_three - three_before : meet_two - two_before;
+    if (meets == 0) begin
+      fail($sformatf("%s: no cycle in which the %s met on one bank", name,
+                     three_way ? "accumulation, sweep and write-out" : "sweep and write-out"));
+    end
+    $display("%-12s %0d cycles of three-way meets, %0d of sweep and write-out", name,
+             meet_three - three_before, meet_two - two_before);
+  endtask
+
+  // ===========================================================================
   // Bank loan
   // ===========================================================================
 
@@ -702,6 +790,8 @@ module tb_nci;
     loan       = 1'b0;
     loan_phase = LoanOff;
     loan_reads = 0;
+    meet_three = 0;
+    meet_two   = 0;
     foreach (read_issued[bank]) read_issued[bank] = 1'b0;
     in_rate  = 100;
     cfe_rate = 100;
@@ -723,6 +813,17 @@ module tb_nci;
     run_job("saturate", 2);
     configure(8, 237, 6, 2, 10);
     run_job("d256_six", 0);
+
+    // Users meeting on one bank, with input stalls so that the accumulation
+    // does not keep one phase against the sweep
+    in_rate  = 90;
+    cfe_rate = 80;
+    wr_rate  = 80;
+    meet_jobs("meet_d32", 5, 512, 4, 3);
+    in_rate  = 100;
+    cfe_rate = 100;
+    wr_rate  = 100;
+    meet_jobs("meet_d512", 9, 16, 2, 1);
 
     // Lent banks between jobs, and the accumulator's own traffic after them
     loan_check(1000);
