@@ -234,7 +234,7 @@ between tile rows and stall the FFT for 16·(D + 2W) cycles of sweep plus the
 part of the power-map write-out that does not overlap the last line's sweep.
 With 32 writes outstanding at 200 cycles of response latency the write-out of
 512 bursts takes about 3,300 cycles, so the stall is up to about 1.7% at 192
-channels. The measured stall is 7,603 cycles per tile row at W = 8 (make
+channels. The measured stall is 7,579 cycles per tile row at W = 8 (make
 top_perf_d512). It is less than the 8,448 cycles of the sweep, because
 PERF_STALL counts only the cycles in which an FFT output is waiting. At
 smaller D the tile row just finished is swept and written out from one
@@ -244,7 +244,19 @@ two reads and one write for the sweep (the power of a cell is read again when
 its decision is written) and up to four reads for the write-out. The
 accumulator has 32 banks of 256 words, selected by two bits of the tile slot,
 the half of the line and two bits of the pair index, which keeps accumulation
-free of conflicts. The sweep and write-out retry.
+free of conflicts.
+
+Every user chooses its banks one cycle ahead and drives mask, rows and write
+data from its own registers, so only the one-hot selection among the users
+and the loan multiplexer sit in front of the macro pins. The accumulation
+decodes its read masks from the input register and its write-back masks from
+the stage before the sum, and each write-back follows its read by exactly
+three cycles. The sweep and write-out check each choice against the
+accumulation's banks of the next cycle and against the choices of the users
+ahead of them (flag write, flag read, stream, then write-out), and retry on a
+conflict. Read data returns two cycles after the choice, so the stream, flag
+and beat queues hold one entry more (5, 3 and 3) to keep one cell and one
+beat per cycle.
 
 4. Range pass
 =============
