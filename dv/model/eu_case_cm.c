@@ -759,9 +759,9 @@ static void case_cm_reset(void) {
   cm_fill_in(&d, CM_ALPHA);
   cm_add(0, &d);
 
-  S.ring[1]       = S.ring[0];
-  S.ring[1].count = 0;
-  S.phases        = 2;
+  /* The jobs after the reset take a ring of their own, because their
+   * descriptors would otherwise replace the one that runs before it. */
+  new_ring_sized(1, 4, EU_DESC_SIZE_LARGE);
   eu_desc_t init = d;
   init.cm_init   = 1;
   init.rec_base  = alloc(16 * 1025);
@@ -770,7 +770,6 @@ static void case_cm_reset(void) {
   next.cm_out_base = cm_map_alloc(&next, 0, 0);
   next.rec_base    = alloc(16 * 1025);
   cm_add(1, &next);
-  set_knob("desc_size1", EU_DESC_SIZE_LARGE);
   set_knob("reset_cm_writes", 20 + eu_rng_below(&S.rng, 20));
 }
 
