@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/eu_pkg.sv
+rtl/common/eu_math_pkg.sv
 rtl/common/eu_ram_1rw.sv
 rtl/common/eu_ram_1r1w.sv
 rtl/common/eu_fifo.sv

@@ -18,6 +18,10 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 lint_off -rule UNUSEDPARAM -file "*rtl/eu_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/eu_pkg.sv"
 
+// Every unit build compiles the shared math package, and most use only the log
+// table or only the rounder.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/eu_math_pkg.sv"
+
 // =============================================================================
 // Testbench
 // =============================================================================

@@ -24,7 +24,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I @RTL@/common --top fv_ang @RTL@/eu_pkg.sv @RTL@/fft/eu_fft_pkg.sv @RTL@/fft/eu_fft_twiddle.sv @RTL@/ang/eu_ang_pkg.sv @RTL@/ang/eu_ang_in.sv @RTL@/ang/eu_ang_twiddle.sv @RTL@/ang/eu_ang_bfly.sv @RTL@/ang/eu_ang_pow.sv @RTL@/ang/eu_ang_lq.sv @RTL@/ang/eu_ang_eng.sv @RTL@/ang/eu_ang.sv @DV@/eu_ang_sva.sv @DV@/eu_ang_eng_sva.sv @DV@/fv_ang.sv
+read_slang -D FORMAL -D SYNTHESIS -I @RTL@/common --top fv_ang @RTL@/eu_pkg.sv @RTL@/common/eu_math_pkg.sv @RTL@/fft/eu_fft_pkg.sv @RTL@/fft/eu_fft_twiddle.sv @RTL@/ang/eu_ang_pkg.sv @RTL@/ang/eu_ang_in.sv @RTL@/ang/eu_ang_twiddle.sv @RTL@/ang/eu_ang_bfly.sv @RTL@/ang/eu_ang_pow.sv @RTL@/ang/eu_ang_lq.sv @RTL@/ang/eu_ang_eng.sv @RTL@/ang/eu_ang.sv @DV@/eu_ang_sva.sv @DV@/eu_ang_eng_sva.sv @DV@/fv_ang.sv
 prep -top fv_ang
 loan: chformal -assert -remove c:* c:*.ang_loan %d
 banks: chformal -assert -remove c:* c:*.eng_banks %d

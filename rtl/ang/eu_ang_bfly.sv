@@ -6,6 +6,7 @@
 
 module eu_ang_bfly
   import eu_pkg::*;
+  import eu_math_pkg::*;
   import eu_fft_pkg::*;
 (
     input  logic                    clk_i,

@@ -6,6 +6,7 @@
 
 module eu_ang_in
   import eu_pkg::*;
+  import eu_math_pkg::*;
   import eu_fft_pkg::*;
   import eu_ang_pkg::*;
 (
@@ -539,8 +540,8 @@ module eu_ang_in
 
   always_ff @(posedge clk_i) begin
     if (prod_valid_q) begin
-      sum_re_q     <= wide_pre_round(ProdW'(k1_q) - ProdW'(k3_q));
-      sum_im_q     <= wide_pre_round(ProdW'(k1_q) + ProdW'(k2_q));
+      sum_re_q     <= wide_pre_round(WideSumW'(k1_q) - WideSumW'(k3_q));
+      sum_im_q     <= wide_pre_round(WideSumW'(k1_q) + WideSumW'(k2_q));
       sum_rotate_q <= prod_rotate_q;
       sum_tag_q    <= prod_tag_q;
       sum_theta_q  <= prod_theta_q;

@@ -6,6 +6,7 @@
 
 module eu_fft_bfly
   import eu_pkg::*;
+  import eu_math_pkg::*;
   import eu_fft_pkg::*;
 #(
     parameter int unsigned Stage = 0

@@ -5,6 +5,7 @@
 package eu_fft_pkg;
 
   import eu_pkg::*;
+  import eu_math_pkg::*;
 
   // ===========================================================================
   // Widths
@@ -17,8 +18,6 @@ package eu_fft_pkg;
   localparam int unsigned TimeW = HalfBinW;
   localparam int unsigned LaneSatW = 4;  // I and Q of both lanes
   localparam int unsigned SatSources = FftStages + 1;  // window and every stage
-
-  localparam logic [FracW-1:0] HalfLsb = FracW'(1) << (FracW - 1);
 
   // ===========================================================================
   // Pipeline depths
@@ -73,21 +72,20 @@ package eu_fft_pkg;
     logic                    zero;        // bits 13:0 are zero
   } pre_round_t;
 
-  typedef struct packed {
-    logic                  sat;
-    logic signed [IqW-1:0] value;
-  } rounded_t;
-
   // ===========================================================================
   // Rounding
   // ===========================================================================
 
+  // The pipeline registers keep 32-bit sums, which are sign-extended to the
+  // width of eu_math_pkg's rounder.
   function automatic pre_round_t pre_round(input logic signed [SumW-1:0] value);
-    pre_round_t result;
-    result.high       = value[SumW-1:FracW];
-    result.above_half = value[FracW-1:0] > HalfLsb;
-    result.at_half    = value[FracW-1:0] == HalfLsb;
-    result.zero       = value[FracW-1:0] == '0;
+    wide_pre_round_t wide;
+    pre_round_t      result;
+    wide              = wide_pre_round(WideSumW'(value));
+    result.high       = HighW'(wide.high);
+    result.above_half = wide.above_half;
+    result.at_half    = wide.at_half;
+    result.zero       = wide.zero;
     return result;
   endfunction
 
@@ -101,30 +99,13 @@ package eu_fft_pkg;
     return result;
   endfunction
 
-  // Round half to even by 14 bits, or by 15 bits when halve is set, then clip
-  // to 16 bits.
   function automatic rounded_t round_sat(input pre_round_t pre, input logic halve);
-    logic signed [HighW:0] quotient;
-    logic                  increment;
-    logic signed [HighW:0] total;
-    rounded_t              result;
-    if (halve) begin
-      quotient  = {{2{pre.high[HighW-1]}}, pre.high[HighW-1:1]};
-      increment = pre.high[0] && (!pre.zero || pre.high[1]);
-    end else begin
-      quotient  = {pre.high[HighW-1], pre.high};
-      increment = pre.above_half || (pre.at_half && pre.high[0]);
-    end
-    total = quotient + {{HighW{1'b0}}, increment};
-    result.sat = (total[HighW:IqW-1] != '0) && (total[HighW:IqW-1] != '1);
-    if (!result.sat) begin
-      result.value = total[IqW-1:0];
-    end else if (total[HighW]) begin
-      result.value = {1'b1, {(IqW - 1) {1'b0}}};
-    end else begin
-      result.value = {1'b0, {(IqW - 1) {1'b1}}};
-    end
-    return result;
+    wide_pre_round_t wide;
+    wide.high       = {{(WideHighW - HighW) {pre.high[HighW-1]}}, pre.high};
+    wide.above_half = pre.above_half;
+    wide.at_half    = pre.at_half;
+    wide.zero       = pre.zero;
+    return wide_round_sat(wide, halve);
   endfunction
 
 endpackage

@@ -6,6 +6,7 @@
 
 module eu_thr
   import eu_pkg::*;
+  import eu_math_pkg::*;
 (
     input  logic     clk_i,
     input  logic     rst_ni,
@@ -36,44 +37,8 @@ module eu_thr
   localparam int unsigned PendingW = $clog2(QueueDepth + 1);
 
   // ===========================================================================
-  // Leading-one log table
+  // Leading-one log
   // ===========================================================================
-
-  // round(256 * log2(1 + f/32))
-  localparam logic [7:0] LogTable[32] = '{
-      8'd0,
-      8'd11,
-      8'd22,
-      8'd33,
-      8'd44,
-      8'd54,
-      8'd63,
-      8'd73,
-      8'd82,
-      8'd92,
-      8'd100,
-      8'd109,
-      8'd118,
-      8'd126,
-      8'd134,
-      8'd142,
-      8'd150,
-      8'd157,
-      8'd165,
-      8'd172,
-      8'd179,
-      8'd186,
-      8'd193,
-      8'd200,
-      8'd207,
-      8'd213,
-      8'd220,
-      8'd226,
-      8'd232,
-      8'd238,
-      8'd244,
-      8'd250
-  };
 
   // Lq(v) = 256*e + LT[f], with e the leading-one position and f the five
   // bits below it. The value is normalized in six shift steps rather than

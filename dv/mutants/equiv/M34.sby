@@ -10,7 +10,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -I @ROOT@/rtl/common @ROOT@/rtl/eu_pkg.sv @ROOT@/rtl/fft/eu_fft_pkg.sv @ROOT@/rtl/ang/eu_ang_pkg.sv gold.sv gate.sv miter.sv --top miter
+read_slang -D SYNTHESIS -I @ROOT@/rtl/common @ROOT@/rtl/eu_pkg.sv @ROOT@/rtl/common/eu_math_pkg.sv @ROOT@/rtl/fft/eu_fft_pkg.sv @ROOT@/rtl/ang/eu_ang_pkg.sv gold.sv gate.sv miter.sv --top miter
 prep -flatten -top miter
 
 [files]
