@@ -435,7 +435,9 @@ module eu_thr
   `EU_ASSERT(doppler_two_sided, accept && !range_pass_i |-> (in_i.cut.side == SIDE_BOTH))
   `EU_ASSERT(cmflag_clear_outside_range, accept && !range_pass_i |-> !in_i.cmflag)
   `EU_ASSERT(cmflag_clear_without_map, accept && !cfg_i.cm_en |-> !in_i.cmflag)
-  `EU_ASSERT(cm_comb_known, cm_used |-> (cfg_i.cm_comb <= 2'(CM_COMB_ALONE)))
+  // Stage 4 keeps its last range cell after the pass, and the next
+  // descriptor's configuration may then carry a CM_COMB that rule 20 rejects
+  `EU_ASSERT(cm_comb_known, s4_valid_q && cm_used |-> (cfg_i.cm_comb <= 2'(CM_COMB_ALONE)))
   `EU_ASSERT_INIT(margin_bound_fits,
                   (MarginHigh < 2 ** (MarginW - 1)) && (MarginLow >= -(2 ** (MarginW - 1))))
   `EU_ASSERT(
