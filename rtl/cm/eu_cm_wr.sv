@@ -33,10 +33,10 @@ module eu_cm_wr
     output logic                     busy_o
 );
 
-  localparam int unsigned BufBeats = 4;
+  localparam int unsigned BufBeats = 8;
   localparam int unsigned IndexW = $clog2(BufBeats);
   localparam int unsigned CountW = $clog2(BufBeats + 1);
-  localparam int unsigned CmdBeats = 2;
+  localparam int unsigned CmdBeats = 4;
   localparam int unsigned RowBeatW = RangeCntW;  // up to 513 beats
   localparam int unsigned AckW = $clog2(WrOutstand + BufBeats + 1);
   localparam int unsigned HalfBytes = AxiStrbW / 2;
@@ -131,9 +131,10 @@ module eu_cm_wr
   // Command formation
   // ===========================================================================
 
-  // Commands walk the rows in the order of the fill, two complete beats each,
-  // or one at a row's end or a 4-KB boundary. With four beats held, the fill
-  // goes on while a command waits for eu_wr, which longer commands would stop.
+  // Commands walk the rows in the order of the fill, four complete beats each,
+  // or fewer at a row's end or a 4-KB boundary. Two-beat commands would leave
+  // the map writes short of eu_wr's 32 outstanding bursts at long write
+  // latencies. With eight beats held, the fill goes on while a command waits.
 
   logic [AxiAddrW-1:0] row_base_q;
   logic [AxiAddrW-1:4] cmd_addr_q;
@@ -146,7 +147,8 @@ module eu_cm_wr
   logic [RowBeatW-1:0] row_beats;
   logic [AxiAddrW-1:0] next_row;
   logic [  CountW-1:0] eligible;
-  logic                page_last;
+  logic [  CountW-1:0] page_room;
+  logic [  CountW-1:0] row_room;
   logic [  CountW-1:0] form_beats;
   logic                form;
   logic                form_row_end;
@@ -154,8 +156,10 @@ module eu_cm_wr
   assign row_beats = RowBeatW'((RowBeatW'(row_addr_i[3]) + row_words_i + 1'b1) >> 1);
   assign next_row = row_base_q + AxiAddrW'(row_stride_i);
   assign eligible = complete_q - owed_q - (cmd_valid_q ? cmd_beats_q : '0);
-  assign page_last = (cmd_addr_q[11:4] == 8'hFF);
-  assign form_beats = (page_last || (cmd_left_q == RowBeatW'(1))) ? CountW'(1) : CountW'(CmdBeats);
+  assign page_room = (cmd_addr_q[11:6] == 6'h3F) ? CountW'(CmdBeats) - CountW'(cmd_addr_q[5:4])
+                                                 : CountW'(CmdBeats);
+  assign row_room = (cmd_left_q < RowBeatW'(CmdBeats)) ? CountW'(cmd_left_q) : CountW'(CmdBeats);
+  assign form_beats = (page_room < row_room) ? page_room : row_room;
   assign form = !cmd_valid_q && !flush_i && (cmd_rows_q != '0) && (eligible >= form_beats);
   assign form_row_end = (RowBeatW'(form_beats) == cmd_left_q);
 
@@ -300,7 +304,7 @@ module eu_cm_wr
   `EU_ASSERT(fill_ahead_of_commands, fill_rows_q <= cmd_rows_q)
   `EU_COVER(cmd_one_beat, cmd_fire && wr_cmd_o.beats == WrBeatsW'(1))
   `EU_COVER(cmd_full, cmd_fire && wr_cmd_o.beats == WrBeatsW'(CmdBeats))
-  `EU_COVER(cmd_page_end, form && page_last && (cmd_left_q > RowBeatW'(1)))
+  `EU_COVER(cmd_page_end, form && (page_room < row_room))
   `EU_COVER(buffer_full, complete_q == CountW'(BufBeats))
   `EU_COVER(beat_stalled, wr_beat_valid_o && !wr_beat_ready_i)
   `EU_COVER(low_half_only, beat_fire && wr_beat_o.strb == {{HalfBytes{1'b0}}, {HalfBytes{1'b1}}})
