@@ -4,24 +4,25 @@ Eupen-RSP is a radar detection block in SystemVerilog. It reads a range-FFT
 cube of up to 1,024 range bins, 512 chirps and 256 virtual channels over one
 AXI4 manager, writes a windowed Doppler cube, a channel-integrated power map
 with Doppler CFAR decisions and a list of CFAR-confirmed detections with
-optional channel snapshots and azimuth and elevation estimates. It is
-programmed over APB4 through a descriptor
-ring in memory and runs at two complex samples per cycle, for a 425 MHz
-clock on ASAP7.
+optional channel snapshots and azimuth and elevation estimates, and can
+test every cell against its own clutter history across frames. It is
+programmed over APB4 through a descriptor ring in memory and runs at two
+complex samples per cycle, for a 425 MHz clock on ASAP7.
 
 ```
             APB4 ──► eu_job ──► irq_o
                        │ shadow config, pass control, flush
-   AXI R ──► eu_rd ──┬──► eu_ct ──► eu_fft ──┬──► eu_nci ◄──────────┐
-                     │  (window table)▲      │      │ line stream   │ Doppler
-                     │                │      │      ▼               │ decisions
-                     ├──► eu_pk ─── row stream ──► eu_cfe ──► eu_thr┘
-                     │     ▲ │                                  │ candidates
-                     │     │ └◄─────────────────────────────────┘
+   AXI R ──► eu_rd ──┬──► eu_ct ──► eu_fft ──┬──► eu_nci ◄──────────────────────┐
+                     │  (window table)▲      │      │ line stream               │ Doppler
+                     │                │      │      ▼                           │ decisions
+                     ├──► eu_pk ─── row stream ──► eu_cfe ──► eu_cm ──► eu_thr ─┘
+                     │     ▲ │                          ▲ map words      │ candidates
+                     │     │ └◄────────────────────────────────────────────┘
+                     ├─────┼────────────────────────────┘ (window client, lent banks)
                      │     ▼ confirmed detections
                      └──► eu_det ◄──► eu_ang (angles, in eu_nci's lent banks)
                                │
-   AXI AW/W/B ◄── eu_wr ◄──────┴────── Doppler cube, power map,
+   AXI AW/W/B ◄── eu_wr ◄──────┴────── Doppler cube, power map, clutter map,
                                        records and snapshots, completion
 ```
 
@@ -52,12 +53,20 @@ clock on ASAP7.
   records. eu_ang works in tile-accumulator banks that eu_nci lends for the
   range pass, so it adds no SRAM. Rings of 128-byte descriptors run as in
   release 1.0.
+- Clutter-map CFAR (CM_EN, 256-byte descriptors): a per-cell background
+  estimate in a 64-bit map word (Q31.32) read from an in map and written,
+  updated by a single-pole filter of weight 2^-W (W from 1 to 8), to an out
+  map, with the exact test x > α_cm·μ ANDed or ORed with the release 1.0
+  decision or used alone, and CM_INIT to start a map. eu_cm prefetches the
+  map into eu_nci's lent banks 18 to 25 through eu_rd's window client and
+  writes it through eu_wr's power-map client, so it adds no SRAM. Jobs
+  without CM_EN run as in release 1.1.
 
 The specification is doc/interface.rst, the microarchitecture
 doc/architecture.rst and the review of the plan doc/design_review.rst.
-Software sees the block through include/eu_regs.h. VERSION reads 1.1.
-Neither release 1.0 nor release 1.1 is declared, because eu_nci misses setup
-at the WC corner in layout (see the known issues).
+Software sees the block through include/eu_regs.h. VERSION reads 1.2.
+No release is declared yet. The known issues list what keeps releases 1.0,
+1.1 and 1.2 open.
 
 ## Layout
 
@@ -92,11 +101,11 @@ only the files its fault changes. The targets are listed below.
 | Target | What it runs |
 |---|---|
 | lint | Verilator -Wall and slang on the simulation and synthesis builds |
-| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4) and four with angle estimation (top_ang_random_1 to 4), with assertions and the bound formal properties on |
+| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* and tb_cm, with assertions and the bound formal properties on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
-| formal | 17 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the bank loan of eu_nci and eu_ang, and the bank addressing of eu_ang's engine |
-| mutants | 34 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four in eu_ang, each killed by its test or proved equivalent, at most two waived |
+| formal | 18 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the bank loan of eu_nci and eu_ang, the registered bank requests of eu_nci and the bank addressing of eu_ang's engine |
+| mutants | 34 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four in eu_ang, each killed by its test or proved equivalent, at most two waived. eu_cm has no rows yet. |
 
 ## Measured results
 
@@ -112,16 +121,21 @@ fixed seeds.
 | False alarms in 1,000,448 exponential cells, Sum-2, P = 16, kn = 16, RTL range pass | 60 to 140 | 116 | `make top_false_alarm` |
 | FFT error power below a full-scale tone's bin, D = 512 | at least 80 dB | 91.2 dB | `make stats_fft` |
 | OS multiplier, Monte Carlo against closed form, N = 32, k = 24 | within 10% | 0.4% | `make stats_alpha` |
-| Doppler CFAR stall per tile row, D = 512, W = 8 | reported | 7,603 cycles | `make top_perf_d512` |
+| Doppler CFAR stall per tile row, D = 512, W = 8 | reported | 7,579 cycles | `make top_perf_d512` |
 | Snapshot gather per detection, 192 channels | reported | 1,167 cycles (2.75 µs) | `make top_snapshots` |
-| Range pass per detection with ANG_EN and SNAP_EN against SNAP_EN alone, C = 192, 4 x 64 grid, E = 16, read latency 120 to 200, random stalls | at most 10% more | +4.4% (1,272 against 1,219 cycles) | `make top_ang_perf` |
+| Range pass per detection with ANG_EN and SNAP_EN against SNAP_EN alone, C = 192, 4 x 64 grid, E = 16, read latency 120 to 200, random stalls | at most 10% more | +4.9% (1,278 against 1,219 cycles) | `make top_ang_perf` |
 | Same at a fixed read latency of 120, no stalls | reported | +34.2% (1,096 against 817 cycles) | `make top_ang_perf_fixed` |
 | Same with a 4 x 128 grid, read latency 120 to 200 | reported | +85.1% (2,271 against 1,227 cycles) | `make top_ang_perf_wide` |
 | Angle FFT error power below a full-scale tone's bin, A = 128, against NumPy | at least 80 dB, as for the Doppler FFT | 90.9 dB | `make stats_ang` |
-| eu_ang standard-cell area | at most 3,000 µm² | 2,813.9 µm² | `make synth` |
-| SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 35,687.3 µm² | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +314.8 ps | `make synth` |
+| Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,757 against 85,406 cycles) | `make top_cm_perf` |
+| False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 203 s | `make top_cm_false_alarm` |
+| Clutter-map multiplier α_cm at W = 3, Monte Carlo (10^6 trials) against the closed form of the single-pole clutter map | within 10% | +0.81% (12.356 against 12.257) | `make stats_cm_alpha` |
+| eu_ang standard-cell area | at most 3,000 µm² | 2,925.2 µm² | `make synth` |
+| eu_cm standard-cell area | at most 1,000 µm² | 1,877.0 µm² (missed) | `make synth` |
+| Growth of the block for clutter-map CFAR (eu_cm, eu_rd, eu_job, eu_thr and the glue, against the previous make synth) | at most 1,500 µm² | 2,172 µm² (missed) | `make synth` |
+| SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles or clutter maps | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 38,328.6 µm² | `make synth` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +361.3 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
 | top_ca_small on the make synth netlist (289,498 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 3,410 of 3,422 lines, 98.6% of branches | `make coverage` |
