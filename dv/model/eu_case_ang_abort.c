@@ -5,8 +5,6 @@
 /* This file is compiled as part of eu_case.c, after eu_case_sweep.c and
  * eu_case_ang.c, whose sweep state and helpers it shares. */
 
-/* Sweep step of this case: cycles after the address of record ENGINE_RECORD - 1 */
-#define SWEEP_ENGINE     7
 #define ENGINE_RECORD    2
 #define ENGINE_TARGETS   5
 #define ENGINE_CHANNELS  8

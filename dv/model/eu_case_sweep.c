@@ -5,14 +5,15 @@
 /* This file is compiled as part of eu_case.c, whose case state it shares. */
 
 /* Sweep steps, as in tb_top */
-#define SWEEP_CLEAN 0
-#define SWEEP_FETCH 1 /* cycles after the previous completion address */
-#define SWEEP_MID   2 /* evenly spread from the window load to the last record */
-#define SWEEP_CPL   3 /* cycles after the last record address */
-#define SWEEP_PASS  4 /* cycles after the fetch address, around the pass change */
-#define SWEEP_ERR   5 /* error responses on the last record writes */
-#define SWEEP_RANGE 6 /* evenly spread from the first row read to the last record */
-#define SWEEP_CM    7 /* every cycle from the first row read past the completion write */
+#define SWEEP_CLEAN  0
+#define SWEEP_FETCH  1 /* cycles after the previous completion address */
+#define SWEEP_MID    2 /* evenly spread from the window load to the last record */
+#define SWEEP_CPL    3 /* cycles after the last record address */
+#define SWEEP_PASS   4 /* cycles after the fetch address, around the pass change */
+#define SWEEP_ERR    5 /* error responses on the last record writes */
+#define SWEEP_RANGE  6 /* evenly spread from the first row read to the last record */
+#define SWEEP_ENGINE 7 /* cycles after a record address, in eu_case_ang_abort.c */
+#define SWEEP_CM     8 /* every cycle from the first row read past the completion write */
 
 /* An ABORT whose APB handshake falls in the last four cycles before the
  * completion write appears on AW or W may be taken or ignored, because the
@@ -261,9 +262,9 @@ int eu_sweep_resolve(void) {
 
 /* Table of every swept descriptor once the images were compared */
 static int post_sweep(void) {
-  unsigned landed[8] = {0}, took = 0;
-  static const char *const kinds[] = {"clean", "fetch", "mid", "completion", "pass", "error",
-                                      "range", "map"};
+  unsigned landed[SWEEP_CM + 1] = {0}, took = 0;
+  static const char *const kinds[] = {"clean", "fetch", "mid",    "completion", "pass",
+                                      "error", "range", "engine", "map"};
   if (S.ring[0].count == 0 || W.seen[1] == 0) {
     printf("NOTE: no bus run, the sweep checks of %s are skipped\n", S.name);
     return 0;

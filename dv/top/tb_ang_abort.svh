@@ -5,9 +5,6 @@
 // Included inside tb_top after tb_sweep.svh, whose bus events, ABORT write,
 // ring run and judgement it uses.
 
-  // Sweep step, as in eu_case_ang_abort.c
-  localparam int SweepEngine = 7;
-
   // No ABORT lands earlier than this many cycles after the record address
   // that anchors it, the earliest an APB write can follow a bus event
   localparam int EngineLead = 3;

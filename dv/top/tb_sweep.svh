@@ -21,7 +21,8 @@
   localparam int SweepPass = 4;
   localparam int SweepErr = 5;
   localparam int SweepRange = 6;
-  localparam int SweepCm = 7;
+  localparam int SweepEngine = 7;
+  localparam int SweepCm = 8;
   localparam int SweepErrSingle = 2;
 
   localparam int EvSweepAbort = 0;
