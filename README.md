@@ -120,15 +120,15 @@ fixed seeds.
 | Window-table load, D = 512, fixed read latency of 200 cycles | at most 600 cycles | 265 cycles | `make top_win_load` |
 | False alarms in 1,000,448 exponential cells, Sum-2, P = 16, kn = 16, RTL range pass | 60 to 140 | 116 | `make top_false_alarm` |
 | FFT error power below a full-scale tone's bin, D = 512 | at least 80 dB | 91.2 dB | `make stats_fft` |
-| OS multiplier, Monte Carlo against closed form, N = 32, k = 24 | within 10% | 0.4% | `make stats_alpha` |
-| Doppler CFAR stall per tile row, D = 512, W = 8 | reported | 7,579 cycles | `make top_perf_d512` |
-| Snapshot gather per detection, 192 channels | reported | 1,167 cycles (2.75 µs) | `make top_snapshots` |
-| Range pass per detection with ANG_EN and SNAP_EN against SNAP_EN alone, C = 192, 4 x 64 grid, E = 16, read latency 120 to 200, random stalls | at most 10% more | +4.9% (1,278 against 1,219 cycles) | `make top_ang_perf` |
-| Same at a fixed read latency of 120, no stalls | reported | +34.2% (1,096 against 817 cycles) | `make top_ang_perf_fixed` |
-| Same with a 4 x 128 grid, read latency 120 to 200 | reported | +85.1% (2,271 against 1,227 cycles) | `make top_ang_perf_wide` |
+| OS multiplier, Monte Carlo against closed form, N = 32, k = 24 | within 10% | 1.1% (8.672 against 8.580) | `make stats_alpha` |
+| Doppler CFAR stall per tile row, D = 512, W = 8 | reported | 7,631 cycles | `make top_perf_d512` |
+| Snapshot gather per detection, 192 channels | reported | 1,170 cycles (2.75 µs) | `make top_snapshots` |
+| Range pass per detection with ANG_EN and SNAP_EN against SNAP_EN alone, C = 192, 4 x 64 grid, E = 16, read latency 120 to 200, random stalls | at most 10% more | +4.2% (1,275 against 1,224 cycles) | `make top_ang_perf` |
+| Same at a fixed read latency of 120, no stalls | reported | +34.3% (1,098 against 818 cycles) | `make top_ang_perf_fixed` |
+| Same with a 4 x 128 grid, read latency 120 to 200 | reported | +85.3% (2,270 against 1,225 cycles) | `make top_ang_perf_wide` |
 | Angle FFT error power below a full-scale tone's bin, A = 128, against NumPy | at least 80 dB, as for the Doppler FFT | 90.9 dB | `make stats_ang` |
 | Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,757 against 85,406 cycles) | `make top_cm_perf` |
-| False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 203 s | `make top_cm_false_alarm` |
+| False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 119 s | `make top_cm_false_alarm` |
 | Clutter-map multiplier α_cm at W = 3, Monte Carlo (10^6 trials) against the closed form of the single-pole clutter map | within 10% | +0.81% (12.356 against 12.257) | `make stats_cm_alpha` |
 | eu_ang standard-cell area | at most 3,000 µm² | 2,925.2 µm² | `make synth` |
 | eu_cm standard-cell area | at most 1,000 µm² | 1,877.0 µm² (missed) | `make synth` |
@@ -138,37 +138,38 @@ fixed seeds.
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +361.3 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
 | top_ca_small on the make synth netlist (289,498 cells), Verilator | passes | passed, 8,622 cycles as on the RTL, 0 of 90,112 bytes mismatching | `make gate_sim` |
-| Line and branch coverage of rtl/ | at least 90% each | 3,410 of 3,422 lines, 98.6% of branches | `make coverage` |
-| Test-plan cover points | every point hit | 266 of 266 | `make coverage` |
+| Line and branch coverage of rtl/ | at least 90% each | 3,912 of 3,924 lines, 98.8% of branches | `make coverage` |
+| Test-plan cover points | every point hit | 281 of 281, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
-| `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min (CI limit) | 30 min 59 s | `.ci/run` |
-| `.ci/run` on eight cores, clean clone, empty HOME | about 30 min, the requirements' aim for CI | 9 min 10 s | `.ci/run` |
+| `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min (CI limit) | not measured on the current commit (30 min 59 s at 44caff5, before the clutter-map tests) | `.ci/run` |
+| `.ci/run` on seven cores (taskset -c 0-6), clean clone, empty HOME, beside an eu_nci layout on four threads | about 30 min, the requirements' aim for CI | 28 min 17 s, passed | `.ci/run` |
 
-Coverage by unit, from the whole test suite (`make coverage`), is listed below. Four
+Coverage by unit, from the whole test suite (`make coverage`), is listed below. Five
 exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| eu_job | 100.0% | 99.7% |
-| eu_rd | 100.0% | 91.0% |
+| eu_job | 100.0% | 100.0% |
+| eu_rd | 100.0% | 91.8% |
 | eu_wr | 100.0% | 100.0% |
 | eu_ct | 99.7% | 99.4% |
 | eu_fft | 100.0% | 98.9% |
-| eu_nci | 100.0% | 99.7% |
+| eu_nci | 100.0% | 99.8% |
 | eu_cfe | 100.0% | 100.0% |
+| eu_cm | 100.0% | 100.0% |
 | eu_thr | 100.0% | 100.0% |
 | eu_pk | 100.0% | 100.0% |
 | eu_det | 100.0% | 99.3% |
-| eu_ang | 98.3% | 97.7% |
+| eu_ang | 98.4% | 97.8% |
 | common | 100.0% | 98.9% |
 
-Every row comes from the current RTL. A job without ANG_EN takes nearly the
-same cycles as before angle estimation. top_snapshots gave 1,169 cycles per
-detection at commit 5798571 and gives 1,167 now, and top_frame gave the same
-6,379,500 cycles at commit 263e95a. The two-core CI time was taken at commit
-44caff5 while an eu_nci layout ran on the other six cores, and the
-eight-core time at commit 441cf05 with nothing else running. Both runs
-passed.
+Every row comes from the current RTL. The rows of the test command's
+targets come from the `.ci/run` in the table, at commit 21324bf, and
+top_ang_perf_fixed, top_ang_perf_wide and top_frame were run on the same
+build. make synth and make gate_x ran at commit c27fa47, whose RTL is the
+current one. The Doppler CFAR stall per tile row was 7,603 cycles before the
+registered bank requests of eu_nci and eu_cm's pass-through stage on the
+estimator-to-threshold path, and 7,579 with the first alone (commit 09b50b0).
 
 `make model_report` prints the multipliers of every CFAR mode found by Monte
 Carlo at Pfa = 10^-4 with 100/Pfa trials, the scale of the false-alarm test
@@ -182,40 +183,49 @@ section 8.
 and the SRAM macros of the ASAP7 platform in the OpenROAD flow ($FLOW_HOME),
 and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
-standard-cell area or SRAM is above its limit or any path has less than
-235 ps of setup slack. Hold is not checked before the clock tree is built.
-It took 13 minutes on the loaded 8-core machine for 289,498 cells. The
-units are listed below (eu_top's glue adds 40.7 µm²).
+standard-cell area, the area of eu_cm or SRAM is above its limit or any path
+has less than 235 ps of setup slack, so it fails today on eu_cm's area. Hold
+is not checked before the clock tree is built. At commit c27fa47 it took
+20 minutes on the loaded 8-core machine for 310,743 cells. The units are
+listed below (eu_top's glue adds 85.7 µm²).
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
 |---|---|---|---|
-| eu_cfe | 10,207.2 | 8,667 | 314.8 |
-| eu_fft | 8,816.0 | 4,758 | 945.2 |
-| eu_ang | 2,813.9 | 1,579 | 937.3 |
-| eu_nci | 2,790.8 | 1,353 | 853.5 |
-| eu_ct | 2,378.1 | 2,341 | 711.1 |
-| eu_rd | 2,028.7 | 2,757 | 969.5 |
-| eu_det | 1,598.9 | 2,244 | 769.9 |
-| eu_wr | 1,509.7 | 2,129 | 965.4 |
-| eu_pk | 1,369.1 | 1,207 | 1,356.0 |
-| eu_thr | 1,303.0 | 1,244 | 1,175.5 |
-| eu_job | 831.3 | 1,170 | 678.9 |
-| Total | 35,687.3 | 29,449 | 314.8 |
+| eu_cfe | 10,220.7 | 8,667 | 361.3 |
+| eu_fft | 8,794.9 | 4,758 | 919.4 |
+| eu_nci | 3,163.2 | 1,945 | 631.4 |
+| eu_ang | 2,925.2 | 1,770 | 1,000.7 |
+| eu_ct | 2,386.0 | 2,341 | 776.5 |
+| eu_rd | 2,154.5 | 2,858 | 748.4 |
+| eu_cm | 1,877.0 | 2,043 | 483.7 |
+| eu_det | 1,593.7 | 2,251 | 902.0 |
+| eu_wr | 1,508.0 | 2,129 | 970.6 |
+| eu_pk | 1,361.2 | 1,207 | 1,313.1 |
+| eu_thr | 1,335.1 | 1,248 | 1,217.5 |
+| eu_job | 923.4 | 1,311 | 630.5 |
+| Total | 38,328.6 | 32,529 | 361.3 |
+
+Against the previous make synth (35,687.3 µm²), the registered bank requests
+add 372.4 µm² to eu_nci and 111.3 µm² to eu_ang, and clutter-map CFAR adds
+eu_cm (1,877.0 µm²), 125.8 µm² to eu_rd, 92.1 µm² to eu_job, 32.1 µm² to
+eu_thr and 45.0 µm² of glue. Synthesis results vary by tens of µm² between
+runs of unchanged RTL (eu_fft and eu_cfe moved by -21.1 and +13.5 µm²).
 
 `make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7,
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
 and maximum delays on every port, no exceptions), at the WC and BC corners.
-eu_top as a whole is not laid out, because its 289,498 cells are nearly
+eu_top as a whole is not laid out, because its 310,743 cells are about
 five times the 59,378 of eu_nci, whose layout peaked at 16.9 GB of the
 machine's 23 GB. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
-eu_nci, eu_rd, eu_wr and eu_ang are laid out at full size, and eu_cfe in the
-EU_REDUCED build (RefMax 8). eu_fft is laid out at full size (512 points) by
-its parts, each with the parameters it has in eu_fft: the window, the nine
-butterfly stages with their twiddle tables (eu_fft_stage0 to 8), the eight
-delay commutators (eu_fft_delay1 to 128) and the Doppler-cube writer. The
-control logic of eu_fft itself is in no part. `make pnr-eu_cfe_list` lays
-out eu_cfe_list alone at full size (63,899 cells after the flow's synthesis,
-the step where that run was stopped).
+eu_nci, eu_rd, eu_wr and eu_ang are laid out at full size, and eu_cfe and
+eu_fft whole in the EU_REDUCED build (RefMax 8, 64 points). eu_fft is also
+laid out at full size (512 points) by its parts (`make pnr-eu_fft_parts`),
+each with the parameters it has in eu_fft: the window, the nine butterfly
+stages with their twiddle tables (eu_fft_stage0 to 8), the eight delay
+commutators (eu_fft_delay1 to 128) and the Doppler-cube writer. eu_cm has not
+been laid out. `make pnr-eu_cfe_list` lays out eu_cfe_list alone at full
+size (63,899 cells after the flow's synthesis, the step where that run was
+stopped).
 syn/pnr/pnr_report.py fails on an unrouted net, a router DRC violation,
 negative setup or hold slack at either corner, a flow that exited with an
 error, or a missing or unparsed report.
@@ -324,13 +334,17 @@ bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
 
-The items below keep releases 1.0 and 1.1 undeclared or are weaknesses
-that a user should know of.
+The items below keep releases 1.0, 1.1 and 1.2 undeclared or are
+weaknesses that a user should know of.
 
 | Item | Reason |
 |---|---|
-| eu_nci misses WC setup | eu_nci misses setup at the WC corner by 41.7 ps on its current RTL (commit de9deec), on paths from its bank selection into the address pins of lent banks that end in hold buffers for the loan port's inputs. The best figure of any eu_nci run is -5.8 ps, on the release 1.0 RTL at commit 51edbfe. Six runs are described under the layout table. The fix is expected in the RTL, by registering the loan requests inside eu_nci (one more cycle of read latency for eu_ang) or by a shorter bank selection, or in how the unit SDC models inputs that come from registers. Releases 1.0 and 1.1 are not declared while this stands. |
-| eu_fft control logic not laid out | The control logic of eu_fft itself (input register, counters, saturation count, output skid and tag FIFO) is in no part, and every part sees the unit SDC rather than the timing of its neighbours inside eu_fft. `make pnr-eu_fft` runs the 19 parts one after another. |
+NCI_ISSUE_ROW
+| eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. It was stopped in the first detailed-routing iteration, at 11.7 GB, to leave the memory to the eu_nci run. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
+| eu_ang and eu_det not laid out on their current RTL | Their lent-bank requests are now driven from registers (commit 8563fd3, about 190 flops). Their passing layouts at 27af0d9 are of the earlier RTL, and they were not laid out again. |
+| eu_cm area | eu_cm is 1,877.0 µm² in make synth against its limit of 1,000 µm², and the clutter-map feature adds 2,172 µm² against 1,500 µm². The map writer holds eight beats (about 1,000 flops) so that it can issue four-beat bursts, because with two-beat bursts (1,550.6 µm² at commit e466ad0) the 32 outstanding writes held the range pass to +28.4% against the 10% target. The prefetch staging and landing registers take about 500 flops more. Keeping the write buffer in eu_nci's banks 26 to 31, which are idle in the range pass, is the expected way down. eu_cm has not been laid out. |
+| Clutter-map closure not done | eu_cm has no rows in the mutant table, the loan with 26 banks and the prefetch queue's bank schedule have no proof of their own (nci_loan covers the 26-bank loan from eu_nci's side), and the clutter-map cover points are those of tb_cm and eu_cm's own EU_COVER points only. |
+| eu_nci flag queue full state | The cover point u_nci.u_sweep.u_flag_fifo.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since the flag queue has three entries it fills only when three flag words are in flight and the flag write loses its bank to the accumulation twice within three cycles, which no test makes happen. It is reachable as far as is known. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run past the flow's synthesis. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 16.9 GB for eu_nci's 59,378, so eu_cfe_list is expected to need more than the machine's 23 GB. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason, and such buffers end eu_nci's failing paths. |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
@@ -340,6 +354,6 @@ that a user should know of.
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 8 minutes (490 s in its last run), so it is not in the test command. |
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. At the top level, top_ang_abort_sweep places 84 aborts over an angle job, and top_ang_abort_engine places one in each of the last 62 cycles of an engine run, with E = 2 and with E = 1, and so lands in all nine engine states. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
-| Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. |
+| Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. nci_banks leaves the accumulation's read against its own write-back three cycles later to the simulation assertion acc_no_self_conflict, because that relies on the FFT delivering pairs in order. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
 | Mutant runs | A mutant's test stops at its first failed check, so a test that fails and would then hang counts as a kill. No mutant of the table does this. |
