@@ -137,7 +137,7 @@ fixed seeds.
 | Standard-cell area per instance | at most 40,000 µm² | 38,328.6 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +361.3 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
-| top_ca_small on the make synth netlist (310,743 cells), Verilator | passes | not run on the current netlist (passed on the netlist of commit 44caff5's RTL) | `make gate_sim` |
+| top_ca_small on the make synth netlist (310,743 cells), Verilator | passes | not run on the current netlist (passed on the netlist of the RTL at commit 67112a8) | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 3,912 of 3,924 lines, 98.8% of branches | `make coverage` |
 | Test-plan cover points | every point hit | 281 of 281, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
@@ -328,7 +328,7 @@ combinational cell models and the flops started from random state.
 syn/gate/flop_check.py first checks that every flop type of the netlist has
 a model. The build took 27 minutes on the loaded machine, with a peak of 5.9 GB.
 make gate_x passed on the make synth netlist of the current RTL. make
-gate_sim passed on the netlists of the RTL at commits 44caff5, 27af0d9 and
+gate_sim passed on the netlists of the RTL at commits 67112a8, 27af0d9 and
 263e95a. On the current netlist it was started and stopped during its build,
 to leave the memory to the test suite and the eu_nci layout, so it has not
 run there. Only top_ca_small at seed 1 has run on a netlist, without the
