@@ -346,6 +346,8 @@ NCI_ISSUE_ROW
 | eu_ang and eu_det not laid out on their current RTL | Their lent-bank requests are now driven from registers (commit 8563fd3, about 190 flops). Their passing layouts at 27af0d9 are of the earlier RTL, and they were not laid out again. |
 | eu_cm area | eu_cm is 1,877.0 µm² in make synth against its limit of 1,000 µm², and the clutter-map feature adds 2,172 µm² against 1,500 µm². The map writer holds eight beats (about 1,000 flops) so that it can issue four-beat bursts, because with two-beat bursts (1,550.6 µm² at commit e466ad0) the 32 outstanding writes held the range pass to +28.4% against the 10% target. The prefetch staging and landing registers take about 500 flops more. Keeping the write buffer in eu_nci's banks 26 to 31, which are idle in the range pass, is the expected way down. eu_cm has not been laid out. |
 | Clutter-map closure not done | eu_cm has no rows in the mutant table, the loan with 26 banks and the prefetch queue's bank schedule have no proof of their own (nci_loan covers the 26-bank loan from eu_nci's side), and the clutter-map cover points are those of tb_cm and eu_cm's own EU_COVER points only. |
+| Doppler CFAR stall | top_perf_d512 gives 7,631 cycles per tile row, 28 more than the 7,603 before this release (about 1.8 cycles per line of 16). The registered bank requests of eu_nci account for none of it (7,579 at commit 09b50b0), and eu_cm's pass-through register on the path from eu_cfe to eu_thr adds a cycle to every Doppler decision. |
+| Two-core CI time | `.ci/run` was not timed on two cores at the current commit. It passed in 28 min 17 s on seven cores beside a layout, and its mutant step reports 12 minutes of a two-core machine. |
 | eu_nci flag queue full state | The cover point u_nci.u_sweep.u_flag_fifo.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since the flag queue has three entries it fills only when three flag words are in flight and the flag write loses its bank to the accumulation twice within three cycles, which no test makes happen. It is reachable as far as is known. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run past the flow's synthesis. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 16.9 GB for eu_nci's 59,378, so eu_cfe_list is expected to need more than the machine's 23 GB. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason, and such buffers end eu_nci's failing paths. |
