@@ -341,7 +341,7 @@ weaknesses that a user should know of.
 
 | Item | Reason |
 |---|---|
-NCI_ISSUE_ROW
+| eu_nci layout of the current RTL not finished | eu_nci's bank requests now come from registers (commit be3bf94), so the ~30-level path of the last run (WC setup -41.7 ps at de9deec) is gone. Its first layout, at be3bf94, had WC setup slack of +30.4 ps after the clock tree and +4.1 ps after global routing, with 22,904 hold buffers. Its detailed routing was still running when this was written, so no final figure is given. The worst path after global routing runs from flush_i through the sweep's and write-out's conflict checks into u_wout.bin_addr_q, and the next from a loan request input into a lent macro (+20.0 ps after the clock tree). The best finished figure of any eu_nci run is -5.8 ps, on the release 1.0 RTL at commit 51edbfe. Releases 1.0, 1.1 and 1.2 are not declared while this stands. |
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. It was stopped in the first detailed-routing iteration, at 11.7 GB, to leave the memory to the eu_nci run. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
 | eu_ang and eu_det not laid out on their current RTL | Their lent-bank requests are now driven from registers (commit 8563fd3, about 190 flops). Their passing layouts at 27af0d9 are of the earlier RTL, and they were not laid out again. |
 | eu_cm area | eu_cm is 1,877.0 µm² in make synth against its limit of 1,000 µm², and the clutter-map feature adds 2,172 µm² against 1,500 µm². The map writer holds eight beats (about 1,000 flops) so that it can issue four-beat bursts, because with two-beat bursts (1,550.6 µm² at commit e466ad0) the 32 outstanding writes held the range pass to +28.4% against the 10% target. The prefetch staging and landing registers take about 500 flops more. Keeping the write buffer in eu_nci's banks 26 to 31, which are idle in the range pass, is the expected way down. eu_cm has not been laid out. |
