@@ -284,9 +284,10 @@ The eu_cfe run was paused for global routing and continued from the clock
 tree. The eu_nci run was started on 2 cores and continued from global
 routing on 6.
 
-eu_nci misses setup at the WC corner by 41.7 ps (TNS -83.5 ps) on six paths
-into the address pins of banks 9 and 10, two of the banks that eu_nci lends
-to eu_ang. The worst runs from u_acc.sum_tag_q through about 30 levels of
+The eu_nci run in the table, of the RTL before this release's registered
+bank requests (commit de9deec), missed setup at the WC corner by 41.7 ps
+(TNS -83.5 ps) on six paths into the address pins of banks 9 and 10, two of
+the banks that eu_nci lends to eu_ang. The worst runs from u_acc.sum_tag_q through about 30 levels of
 bank selection, about 1,900 ps, and then through six hold buffers (about
 210 ps) that hold repair put on the pin's net for the loan port's input
 path. The loan port adds 756 request input bits, each padded as described
@@ -311,7 +312,9 @@ MACRO_BLOCKAGE_HALO = 0.5 stopped the same way, because the flow does not
 use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
 the run in the table.
 
-The RTL that each run laid out is the current RTL of the unit's folder.
+The RTL that each run laid out is the current RTL of the unit's folder,
+except for eu_nci, eu_ang and eu_det, whose bank requests became registered
+after their runs in the table (see the known issues).
 rtl/eu_pkg.sv gained the angle fields of cfg_t after the runs at 51edbfe,
 bbac941, a3fb3f6 and 82adbdc. The units laid out there have the same flop
 counts in make synth as before that change, and they were not laid out
