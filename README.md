@@ -247,7 +247,7 @@ their run times are the sums of the pieces.
 | eu_rd | full | 20,241 | 2,389.2 | +405.9 / +47.2 | +764.0 / +20.0 | 193 min | bbac941 | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
-| eu_nci | full | 59,378 | 4,824.4 | -41.7 / +70.0 | +578.1 / +19.2 | 73 min | de9deec | fail: WC setup |
+| eu_nci | full | 68,760 | 5,719.0 | +14.7 / +63.0 | +583.6 / +15.7 | 227 min | be3bf94 | pass |
 | eu_cfe | RefMax 8 | 33,989 | 4,269.6 | +298.7 / +64.4 | +823.3 / +17.3 | 84 min | a3fb3f6 | pass |
 | eu_thr | full | 11,517 | 1,385.0 | +631.2 / +37.1 | +848.4 / +16.1 | 154 min | bbac941 | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
@@ -273,7 +273,7 @@ their run times are the sums of the pieces.
 | eu_fft_delay128 | 512 points | 805 | 45.0 | +524.7 / +35.1 | +738.4 / +18.3 | 6 min | a3fb3f6 | pass |
 | eu_fft_dcw | 512 points | 7,561 | 830.3 | +455.6 / +34.5 | +712.0 / +17.2 | 28 min | 82adbdc | pass |
 
-The runs at commits 82adbdc, a3fb3f6, 27af0d9 and de9deec and the eu_ct run
+The runs at commits 82adbdc, a3fb3f6, 27af0d9, de9deec and be3bf94 and the eu_ct run
 used hold_budget.tcl. The runs at 51edbfe and bbac941 came before it, and
 none of them reached the default buffer budget, so the setting does not
 change them. eu_ct's clock-tree step first stopped at the default budget and
@@ -281,13 +281,20 @@ was continued from placement with hold_budget.tcl, and its detailed routing
 was run again from global routing after the machine ran out of memory. The
 eu_pk run was stopped by the memory limit and continued from a saved step.
 The eu_cfe run was paused for global routing and continued from the clock
-tree. The eu_nci run was started on 2 cores and continued from global
-routing on 6.
+tree. The eu_nci run at de9deec was started on 2 cores and continued from
+global routing on 6.
 
-The eu_nci run in the table, of the RTL before this release's registered
-bank requests (commit de9deec), missed setup at the WC corner by 41.7 ps
-(TNS -83.5 ps) on six paths into the address pins of banks 9 and 10, two of
-the banks that eu_nci lends to eu_ang. The worst runs from u_acc.sum_tag_q through about 30 levels of
+eu_nci passes at commit be3bf94, whose rtl/nci is the current one. Its bank
+requests come from registers, so only the one-hot selection among its users
+and the loan mux sit in front of the macro pins. The run took 227 minutes on
+four threads beside the test suite and other runs and peaked at 16.9 GB. Its
+slack was +30.4 ps after the clock tree and +4.1 ps after global routing, on
+the path from flush_i through the sweep's and write-out's conflict checks
+into u_wout.bin_addr_q, and 22,904 hold buffers were inserted after the
+clock tree. The run before it, of the earlier RTL (commit de9deec), missed
+setup at the WC corner by 41.7 ps (TNS -83.5 ps) on six paths into the
+address pins of banks 9 and 10, two of the banks that eu_nci lends to
+eu_ang. The worst runs from u_acc.sum_tag_q through about 30 levels of
 bank selection, about 1,900 ps, and then through six hold buffers (about
 210 ps) that hold repair put on the pin's net for the loan port's input
 path. The loan port adds 756 request input bits, each padded as described
@@ -295,7 +302,7 @@ above, and the run has 16,574 hold buffers among its 59,378 cells, where the
 release 1.0 run at 263e95a had 33,910 cells in all. Its peak memory was
 16.9 GB.
 
-Five earlier runs led to this one. The release 1.0 RTL missed WC setup by
+Five earlier runs led to that one. The release 1.0 RTL missed WC setup by
 5.8 ps at commit 51edbfe, on the recovery check of the reset input, and by
 10.4 ps at commit 263e95a, with 40 ps of setup margin kept in timing repair,
 on the path from cfg_i through the 40-bit add of pm_base and the range start
@@ -313,8 +320,8 @@ use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
 the run in the table.
 
 The RTL that each run laid out is the current RTL of the unit's folder,
-except for eu_nci, eu_ang and eu_det, whose bank requests became registered
-after their runs in the table (see the known issues).
+except for eu_ang and eu_det, whose bank requests became registered after
+their runs in the table (see the known issues).
 rtl/eu_pkg.sv gained the angle fields of cfg_t after the runs at 51edbfe,
 bbac941, a3fb3f6 and 82adbdc. The units laid out there have the same flop
 counts in make synth as before that change, and they were not laid out
@@ -344,7 +351,6 @@ weaknesses that a user should know of.
 
 | Item | Reason |
 |---|---|
-| eu_nci layout of the current RTL not finished | eu_nci's bank requests now come from registers (commit be3bf94), so the ~30-level path of the last run (WC setup -41.7 ps at de9deec) is gone. Its first layout, at be3bf94, had WC setup slack of +30.4 ps after the clock tree and +4.1 ps after global routing, with 22,904 hold buffers. Its detailed routing was still running when this was written, so no final figure is given. The worst path after global routing runs from flush_i through the sweep's and write-out's conflict checks into u_wout.bin_addr_q, and the next from a loan request input into a lent macro (+20.0 ps after the clock tree). The best finished figure of any eu_nci run is -5.8 ps, on the release 1.0 RTL at commit 51edbfe. Releases 1.0, 1.1 and 1.2 are not declared while this stands. |
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. It was stopped in the first detailed-routing iteration, at 11.7 GB, to leave the memory to the eu_nci run. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
 | eu_ang and eu_det not laid out on their current RTL | Their lent-bank requests are now driven from registers (commit 8563fd3, about 190 flops). Their passing layouts at 27af0d9 are of the earlier RTL, and they were not laid out again. |
 | eu_cm area | eu_cm is 1,877.0 µm² in make synth against its limit of 1,000 µm², and the clutter-map feature adds 2,172 µm² against 1,500 µm². The map writer holds eight beats (about 1,000 flops) so that it can issue four-beat bursts, because with two-beat bursts (1,550.6 µm² at commit e466ad0) the 32 outstanding writes held the range pass to +28.4% against the 10% target. The prefetch staging and landing registers take about 500 flops more. Keeping the write buffer in eu_nci's banks 26 to 31, which are idle in the range pass, is the expected way down. eu_cm has not been laid out. |
@@ -353,7 +359,7 @@ weaknesses that a user should know of.
 | Two-core CI time | `.ci/run` was not timed on two cores at the current commit. It passed in 28 min 17 s on seven cores beside a layout, and its mutant step reports 12 minutes of a two-core machine. |
 | eu_nci flag queue full state | The cover point u_nci.u_sweep.u_flag_fifo.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since the flag queue has three entries it fills only when three flag words are in flight and the flag write loses its bank to the accumulation twice within three cycles, which no test makes happen. It is reachable as far as is known. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run past the flow's synthesis. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 16.9 GB for eu_nci's 59,378, so eu_cfe_list is expected to need more than the machine's 23 GB. |
-| Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason, and such buffers end eu_nci's failing paths. |
+| Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
 | Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. tb_rd sends only single-run window commands, as eu_fft does. |
