@@ -543,7 +543,7 @@ package eu_pkg;
 
   // eu_nci's accumulator banks 0 to LoanBanks-1 are lent. Each is a 256 x 32
   // single-port RAM whose read data follows the request by one cycle.
-  localparam int unsigned LoanBanks  = 26;
+  localparam int unsigned LoanBanks  = 32;
   localparam int unsigned LoanRowW   = 8;
   localparam int unsigned LoanWordW  = 32;
   localparam int unsigned BankTable  = 0;   // g even, g odd, position even, position odd
@@ -554,6 +554,8 @@ package eu_pkg;
   localparam int unsigned HoldBanks  = 4;   // banks 14 to 17 belong to eu_det
   localparam int unsigned BankCm     = 18;  // clutter-map prefetch queue
   localparam int unsigned CmBanks    = 8;   // banks 18 to 25 belong to eu_cm
+  localparam int unsigned BankCmWr   = 26;  // clutter-map writer beats
+  localparam int unsigned CmWrBanks  = 6;   // banks 26 to 31 belong to eu_cm's writer
 
   typedef struct packed {
     logic                 req;

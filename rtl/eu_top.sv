@@ -337,9 +337,13 @@ module eu_top
   assign loan_req[BankTable+:AngBanks] = ang_bank_req;
   assign loan_req[BankHold+:HoldBanks] = hold_req;
   assign loan_req[BankCm+:CmBanks]     = cm_bank_req;
+  assign loan_req[BankCmWr+:CmWrBanks] = '0;
   assign ang_bank_rdata                = loan_rdata[BankTable+:AngBanks];
   assign hold_rdata                    = loan_rdata[BankHold+:HoldBanks];
   assign cm_bank_rdata                 = loan_rdata[BankCm+:CmBanks];
+
+  logic unused_cm_wr_rdata;
+  assign unused_cm_wr_rdata = ^loan_rdata[BankCmWr+:CmWrBanks];
 
   // ===========================================================================
   // Job control, registers and ring
