@@ -81,9 +81,11 @@ module eu_nci_acc
   bank_mask_t               rd_mask_q;
   logic       [NciRowW-1:0] rd_row_q;
 
+  // A flush clears the mask registers, not the decoded masks, which keeps
+  // flush_i off the sweep's and write-out's checks against next_mask_o.
   always_comb begin
     rd_mask_d = '0;
-    if (in_valid_q && !in_first_q && !flush_i) begin
+    if (in_valid_q && !in_first_q) begin
       rd_mask_d = bank_bit(locate(in_tag_q.slot, 1'b0, in_tag_q.pair).bank) |
           bank_bit(locate(in_tag_q.slot, 1'b1, in_tag_q.pair).bank);
     end
@@ -91,6 +93,8 @@ module eu_nci_acc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rd_mask_q <= '0;
+    end else if (flush_i) begin
       rd_mask_q <= '0;
     end else begin
       rd_mask_q <= rd_mask_d;
@@ -241,7 +245,7 @@ module eu_nci_acc
 
   always_comb begin
     wr_mask_d = '0;
-    if (old_valid_q && !flush_i) begin
+    if (old_valid_q) begin
       wr_mask_d = bank_bit(locate(old_tag_q.slot, 1'b0, old_tag_q.pair).bank) |
           bank_bit(locate(old_tag_q.slot, 1'b1, old_tag_q.pair).bank);
     end
@@ -249,6 +253,8 @@ module eu_nci_acc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      wr_mask_q <= '0;
+    end else if (flush_i) begin
       wr_mask_q <= '0;
     end else begin
       wr_mask_q <= wr_mask_d;
