@@ -110,6 +110,7 @@ module tb_nci;
   int unsigned        cfe_rate;
   int unsigned        wr_rate;
   bit                 running;
+  bit                 dec_by_line;
 
   // Expected power and Doppler flag of every (range index, bin)
   logic        [30:0] power_exp    [MaxLines]         [MaxBins];
@@ -222,11 +223,29 @@ module tb_nci;
   // FFT output driver
   // ===========================================================================
 
+  // With hold_armed the pair (hold_line, channel 0, hold_pair) waits until the
+  // flag write stream is in the phase that flag_full needs
+  bit                  hold_armed;
+  int unsigned         hold_line;
+  logic [HalfBinW-1:0] hold_pair;
+  int unsigned         hold_release;
+
+  function automatic bit front_held();
+    return hold_armed && token_queue.size() != 0
+        && token_queue[0].tag.range_bin == RangeW'(range_start + hold_line)
+        && token_queue[0].tag.first_chan && token_queue[0].k == hold_pair;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
     end else if (!in_valid || in_ready) begin
-      if (running && !flush && token_queue.size() != 0 && ($urandom % 100) < in_rate) begin
+      if (running && !flush && token_queue.size() != 0 && ($urandom % 100) < in_rate
+          && !(front_held() && !flag_in_phase())) begin
+        if (front_held()) begin
+          hold_armed   = 1'b0;
+          hold_release = cycle;
+        end
         in_data  <= token_queue.pop_front();
         in_valid <= 1'b1;
       end else begin
@@ -251,7 +270,11 @@ module tb_nci;
 
   // Every streamed cell_power is checked against the reference power. A decision
   // for bin k is released only after cell_power k + W of its line has arrived, as
-  // the estimator would, and after a random delay.
+  // the estimator would, and after a random delay. With dec_by_line the
+  // decisions of a line are all held until its last cell and then come back
+  // to back.
+
+  localparam int unsigned HeldDec = 32'hFFFF_FFFF;
 
   typedef struct {
     int unsigned release_cycle;
@@ -301,7 +324,7 @@ module tb_nci;
           pending_dec_t pending;
           int unsigned  k;
           k                     = stream_pos - 2 * span;
-          pending.release_cycle = cycle + rand_range(1, 40);
+          pending.release_cycle = dec_by_line ? HeldDec : cycle + rand_range(1, 40);
           pending.dec.flag      = flag_exp[stream_line][k];
           pending.dec.idx       = DopplerW'(k);
           pending.dec.line_last = (k == doppler_bins - 1);
@@ -312,6 +335,9 @@ module tb_nci;
         end
       end
       if (stream_pos == line_len - 1) begin
+        foreach (dec_queue[entry]) begin
+          if (dec_queue[entry].release_cycle == HeldDec) dec_queue[entry].release_cycle = cycle + 1;
+        end
         stream_pos = 0;
         stream_line++;
       end else begin
@@ -547,12 +573,69 @@ module tb_nci;
   endtask
 
   // ===========================================================================
+  // Requests after a flush
+  // ===========================================================================
+
+  // A flush cancels every choice made in its cycle, so no user may drive a
+  // bank in the cycle after one.
+
+  mask_t own_masks;
+  bit    flush_last;
+
+  assign own_masks = u_dut.acc_rd_mask | u_dut.acc_wr_mask | u_dut.flag_rd_mask
+                   | u_dut.flag_wr_mask | u_dut.stream_mask | u_dut.wout_mask;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_last <= 1'b0;
+    end else begin
+      if (flush_last && own_masks != '0) begin
+        fail($sformatf("banks %h requested in the cycle after a flush", own_masks));
+      end
+      flush_last <= flush;
+    end
+  end
+
+  // ===========================================================================
+  // Flag queue
+  // ===========================================================================
+
+  // The flag write queue fills only when the flag write loses its bank to the
+  // accumulation in two cycles running while three words are in flight. Only
+  // the write-back of pair p and the read of pair p + 4 block one bank twice
+  // running, and the flag read two cycles before escapes the read of pair
+  // p + 2 only if that pair is of the first channel, which reads nothing. So
+  // the pairs around the step from channel 0 to channel 1 must come back to
+  // back, in a tile row of 1, 5, 9 or 13 lines, while the flags of the row
+  // before are written at full rate. flag_full holds pair 13 of the last
+  // line of channel 0 until the flag writes are in phase.
+
+  int unsigned flag_full_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && !u_dut.u_sweep.flag_push_ready) flag_full_cycles++;
+  end
+
+  // Sampled at a clock edge, so for the cycle before the pair is presented:
+  // three words in flight, a write going, and the head in a line whose slot
+  // is 0 mod 4 and at a bin that is 0 mod 4, with decisions left for more
+  // than eight cycles. The head is then at 1 mod 4 when the pair is taken.
+  function automatic bit flag_in_phase();
+    return u_dut.u_sweep.flag_issued_q && u_dut.u_sweep.flag_sent_q
+        && u_dut.u_sweep.flag_count == 1 && u_dut.u_sweep.flag_wr_go
+        && u_dut.u_sweep.flag_head.bank[4:3] == 2'b00 && u_dut.u_sweep.flag_head.bank[1:0] == 2'b00
+        && dec_queue.size() >= 8 && dec_queue[7].release_cycle <= cycle;
+  endfunction
+
+  // ===========================================================================
   // Bank loan
   // ===========================================================================
 
   // A borrower on the loan port fills every lent bank, then reads and writes
   // random rows, one request per bank in a cycle. Outside the loan it drives
-  // noise with req low, which eu_nci must ignore.
+  // noise with req low, which eu_nci must ignore. Every one of the 32
+  // accumulator banks is lent, and each must be written and read back in
+  // every loan.
 
   typedef enum int unsigned {
     LoanOff,
@@ -568,6 +651,8 @@ module tb_nci;
   bit                          read_due   [LoanBanks];
   logic        [LoanWordW-1:0] issued_word[LoanBanks];
   logic        [LoanWordW-1:0] due_word   [LoanBanks];
+  int unsigned                 bank_reads [LoanBanks];
+  int unsigned                 bank_writes[LoanBanks];
 
   always @(posedge clk) begin
     for (int bank = 0; bank < LoanBanks; bank++) begin
@@ -586,7 +671,10 @@ module tb_nci;
       end else if (loan_phase == LoanMix) begin
         request.req = ($urandom % 5) != 0;
       end
-      if (request.req && request.we) lent_word[bank][request.addr] = request.wdata;
+      if (request.req && request.we) begin
+        lent_word[bank][request.addr] = request.wdata;
+        bank_writes[bank]++;
+      end
       if (request.req && !request.we) begin
         read_issued[bank] = 1'b1;
         issued_word[bank] = lent_word[bank][request.addr];
@@ -602,6 +690,7 @@ module tb_nci;
       for (int bank = 0; bank < LoanBanks; bank++) begin
         if (read_due[bank]) begin
           loan_reads++;
+          bank_reads[bank]++;
           if (loan_rdata[bank] !== due_word[bank]) begin
             fail($sformatf(
                  "lent bank %0d read %0h expected %0h", bank, loan_rdata[bank], due_word[bank]));
@@ -614,7 +703,15 @@ module tb_nci;
 
   task automatic loan_check(input int unsigned mix_cycles);
     int unsigned reads_before;
+    int unsigned idle_banks;
     reads_before = loan_reads;
+    foreach (bank_reads[bank]) begin
+      bank_reads[bank]  = 0;
+      bank_writes[bank] = 0;
+    end
+    if (LoanBanks != eu_nci_pkg::NciBanks) begin
+      fail($sformatf("%0d of %0d accumulator banks lent", LoanBanks, eu_nci_pkg::NciBanks));
+    end
     @(posedge clk);
     loan       <= 1'b1;
     loan_phase <= LoanFill;
@@ -628,7 +725,16 @@ module tb_nci;
     if (loan_reads - reads_before < mix_cycles) begin
       fail($sformatf("only %0d reads of lent banks", loan_reads - reads_before));
     end
-    $display("%-12s %0d reads checked", "loan", loan_reads - reads_before);
+    idle_banks = 0;
+    foreach (bank_reads[bank]) begin
+      if (bank_reads[bank] == 0 || bank_writes[bank] < LoanRows) begin
+        idle_banks++;
+        fail($sformatf("lent bank %0d: %0d writes, %0d reads checked", bank, bank_writes[bank],
+                       bank_reads[bank]));
+      end
+    end
+    $display("%-12s %0d reads checked in %0d banks", "loan", loan_reads - reads_before,
+             LoanBanks - idle_banks);
   endtask
 
   // ===========================================================================
@@ -776,22 +882,105 @@ module tb_nci;
              cfg.pm_base, delay, verdict(begin_errors));
   endtask
 
+  // Points of a job at which a flush is raised. The accumulation's read mask
+  // is decoded in the cycle after a take and loaded into its register at the
+  // end of the cycle it is decoded in. The write-back mask follows three
+  // cycles later. A meet is a cycle in which two or three users want one
+  // bank for the next cycle.
+  typedef enum int unsigned {
+    AtTake,
+    AtReadMask,
+    AtWriteMask,
+    AtMeetAcc,
+    AtMeetThree,
+    AtMeetTwo
+  } flush_point_e;
+
+  function automatic bit at_point(input flush_point_e point);
+    case (point)
+      AtTake:      return u_dut.acc_take && !u_dut.in_i.tag.first_chan;
+      AtReadMask:  return u_dut.u_acc.rd_mask_d != '0;
+      AtWriteMask: return u_dut.u_acc.wr_mask_d != '0;
+      AtMeetAcc:   return (acc_next & (sweep_want | wout_want)) != '0;
+      AtMeetThree: return (acc_next & sweep_want & wout_want) != '0;
+      default:     return (sweep_want & wout_want) != '0;
+    endcase
+  endfunction
+
+  // A flush raised delay cycles after the skip-th cycle at the point, then
+  // held until busy falls. The flush is raised between clock edges, so it is
+  // high in the cycle of the point itself when delay is 0.
+  task automatic flush_at(input string name, input flush_point_e point, input int unsigned skip,
+                          input int unsigned delay);
+    int unsigned begin_errors;
+    int unsigned begin_cycle;
+    int unsigned seen;
+    int unsigned flush_cycle;
+    bit          found;
+    begin_errors = errors;
+    launch(1);
+    begin_cycle = cycle;
+    seen        = 0;
+    found       = 1'b0;
+    while (!found && done_count == 0 && cycle - begin_cycle < 200000) begin
+      @(negedge clk);
+      if (at_point(point)) begin
+        if (seen == skip) found = 1'b1;
+        else seen++;
+      end
+    end
+    if (!found) fail($sformatf("%s: job ended after %0d cycles at %s", name, seen, point.name()));
+    repeat (delay) @(negedge clk);
+    flush   <= 1'b1;
+    running <= 1'b0;
+    @(posedge clk);
+    flush_cycle = cycle - begin_cycle;
+    while (busy) @(posedge clk);
+    flush <= 1'b0;
+    token_queue.delete();
+    dec_queue.delete();
+    ack_due.delete();
+    cmd_open = 1'b0;
+    @(posedge clk);
+    if (busy) fail($sformatf("%s: busy after the flush", name));
+    if (done_count != 0) fail($sformatf("%s: done after the flush", name));
+    check_inside_map(name);
+    $display("%-12s D=%0d C=%0d flushed %0d cycles after %s %0d, in cycle %0d%s", name,
+             doppler_bins, channels, delay, point.name(), skip, flush_cycle, verdict(begin_errors));
+  endtask
+
+  // A flush at a point, then two jobs back to back on another map
+  task automatic flush_then_jobs(input string name, input flush_point_e point,
+                                 input int unsigned skip, input int unsigned delay,
+                                 input int unsigned log2_bins, input int unsigned count,
+                                 input int unsigned chans);
+    configure(log2_bins, rand_range(0, 1024 - count), count, chans, 4);
+    flush_at(name, point, skip, delay);
+    configure(log2_bins, rand_range(0, 1024 - count), count, chans, 4);
+    run_job({name, "_a"}, 1, 1);
+    configure(5, rand_range(0, 1000), rand_range(1, 24), 2, 4);
+    run_job({name, "_b"}, 0);
+  endtask
+
   initial begin
     int unsigned seed;
-    errors     = 0;
-    cycle      = 0;
-    running    = 1'b0;
-    cmd_open   = 1'b0;
-    rst_n      = 1'b0;
-    job_start  = 1'b0;
-    start      = 1'b0;
-    flush      = 1'b0;
-    cfg        = '0;
-    loan       = 1'b0;
-    loan_phase = LoanOff;
-    loan_reads = 0;
-    meet_three = 0;
-    meet_two   = 0;
+    errors           = 0;
+    cycle            = 0;
+    running          = 1'b0;
+    cmd_open         = 1'b0;
+    rst_n            = 1'b0;
+    job_start        = 1'b0;
+    start            = 1'b0;
+    flush            = 1'b0;
+    cfg              = '0;
+    loan             = 1'b0;
+    loan_phase       = LoanOff;
+    loan_reads       = 0;
+    meet_three       = 0;
+    meet_two         = 0;
+    flag_full_cycles = 0;
+    dec_by_line      = 1'b0;
+    hold_armed       = 1'b0;
     foreach (read_issued[bank]) read_issued[bank] = 1'b0;
     in_rate  = 100;
     cfe_rate = 100;
@@ -897,6 +1086,53 @@ module tb_nci;
     configure(5, 2, 9, 1, 4);
     place_map(40'h7F_FFFF_FFF0);
     run_job("after_flush2", 1);
+
+    // Flush around the loads of the accumulation's mask registers: in the
+    // take before a read mask, in the cycle a mask is decoded and in the
+    // cycles after, each followed by two jobs back to back
+    flush_then_jobs("flush_rd_first", AtReadMask, 0, 0, 5, 40, 2);
+    flush_then_jobs("flush_wr_first", AtWriteMask, 0, 0, 6, 20, 2);
+    flush_then_jobs("flush_take", AtTake, rand_range(1, 400), 0, 5, 48, 3);
+    flush_then_jobs("flush_rd0", AtReadMask, rand_range(1, 400), 0, 5, 48, 3);
+    flush_then_jobs("flush_rd1", AtReadMask, rand_range(1, 400), 1, 7, 33, 2);
+    flush_then_jobs("flush_rd2", AtReadMask, rand_range(1, 400), 2, 5, 48, 3);
+    flush_then_jobs("flush_wr0", AtWriteMask, rand_range(1, 400), 0, 8, 20, 2);
+    flush_then_jobs("flush_wr1", AtWriteMask, rand_range(1, 400), 1, 5, 48, 3);
+    flush_then_jobs("flush_wr2", AtWriteMask, rand_range(1, 400), 2, 5, 48, 3);
+
+    // Flush in the cycle of a bank meet and in the cycle after it, with the
+    // stalls of the meet jobs
+    in_rate  = 90;
+    cfe_rate = 80;
+    wr_rate  = 80;
+    flush_then_jobs("flush_meet3", AtMeetThree, rand_range(0, 8), 0, 5, 512, 4);
+    flush_then_jobs("flush_meet3_1", AtMeetThree, rand_range(0, 8), 1, 5, 512, 4);
+    flush_then_jobs("flush_meet_acc", AtMeetAcc, rand_range(0, 40), 0, 5, 512, 4);
+    flush_then_jobs("flush_meet2", AtMeetTwo, rand_range(0, 40), 0, 6, 256, 3);
+    in_rate  = 100;
+    cfe_rate = 100;
+    wr_rate  = 100;
+    flush_then_jobs("flush_meet2_d512", AtMeetTwo, rand_range(0, 4), 0, 9, 16, 2);
+
+    // Flag write queue filled: a row of 16 lines, then one of 5 whose channel
+    // 0 waits at pair 13 of line 4 for the flags of the first row
+    begin
+      int unsigned full_before;
+      full_before  = flag_full_cycles;
+      dec_by_line  = 1'b1;
+      hold_line    = 20;
+      hold_pair    = 13;
+      hold_release = 0;
+      hold_armed   = 1'b1;
+      configure(5, rand_range(0, 1000), 21, 2, 4);
+      run_job("flag_full", 1);
+      dec_by_line = 1'b0;
+      if (hold_armed) fail("flag_full: the flag writes never came in phase");
+      hold_armed = 1'b0;
+      if (flag_full_cycles == full_before) fail("flag_full: the flag write queue never filled");
+      $display("%-12s pair released in cycle %0d, %0d cycles with the flag write queue full",
+               "flag_full", hold_release, flag_full_cycles - full_before);
+    end
 
     // Back-to-back jobs whose range start and base differ
     configure(5, 777, 33, 2, 4);
