@@ -259,6 +259,21 @@ conflict. Read data returns two cycles after the choice, so the stream, flag
 and beat queues hold one entry more (5, 3 and 3) to keep one cell and one
 beat per cycle.
 
+A flush clears the mask registers of every user, so no bank is requested in
+the cycle after a flush. The accumulation's masks of the next cycle are
+decoded from its pipeline registers without flush, which keeps flush off the
+conflict checks of the sweep and write-out and off the write-out's address
+register behind them. In a flush cycle these masks can name banks that will
+not be used, and the choices made against them are dropped by the flush.
+
+The flag queue fills only when the flag write loses its bank to the
+accumulation in two cycles running while three words are in flight. Only the
+write-back of pair p followed by the read of pair p + 4 blocks one bank twice
+running, and the flag read two cycles earlier then escapes the read of pair
+p + 2 only when that pair belongs to the first channel. The queue can
+therefore fill only at the step from channel 0 to channel 1 of a tile row of
+1, 5, 9 or 13 lines, while the flags of the row before are written.
+
 4. Range pass
 =============
 
@@ -361,13 +376,14 @@ eu_det holds the record until its result arrives and writes it as 32 bytes.
 7.1 Memory on loan
 ------------------
 
-The tile accumulator of eu_nci is idle for the whole range pass, so its
-banks 0 to 17 are lent to eu_ang and eu_det while eu_job holds loan high.
-No SRAM is added. The loan starts with the range pass of an ANG_EN or
-CM_EN job and ends once the pass, or its flush, is over and every borrower
-is idle. eu_nci asserts that it makes no access of its own while the banks
-are lent.
-The banks are used as below.
+The tile accumulator of eu_nci is idle for the whole range pass, so all 32
+of its banks (LoanBanks) are lent while eu_job holds loan high. Banks 0 to
+17 serve eu_ang and eu_det, banks 18 to 25 hold the clutter-map prefetch
+queue (section 8.2) and banks 26 to 31 are reserved for the clutter-map
+writer, whose requests eu_top ties off. No SRAM is added. The loan starts
+with the range pass of an ANG_EN or CM_EN job and ends once the pass, or its
+flush, is over and every borrower is idle. eu_nci asserts that it makes no
+access of its own while the banks are lent. Banks 0 to 17 are used as below.
 
 =========  =======  ====================================================
 Banks      Owner    Use
