@@ -323,7 +323,7 @@ module eu_top
 
   // ===========================================================================
   // Lent banks: 0 to AngBanks-1 to eu_ang, the snapshot holds to eu_det, the
-  // clutter-map queue to eu_cm
+  // clutter-map queue and writer to eu_cm
   // ===========================================================================
 
   bank_req_t [ AngBanks-1:0]                ang_bank_req;
@@ -333,17 +333,17 @@ module eu_top
 
   bank_req_t [  CmBanks-1:0]                cm_bank_req;
   logic      [  CmBanks-1:0][LoanWordW-1:0] cm_bank_rdata;
+  bank_req_t [CmWrBanks-1:0]                cm_wr_bank_req;
+  logic      [CmWrBanks-1:0][LoanWordW-1:0] cm_wr_bank_rdata;
 
   assign loan_req[BankTable+:AngBanks] = ang_bank_req;
   assign loan_req[BankHold+:HoldBanks] = hold_req;
   assign loan_req[BankCm+:CmBanks]     = cm_bank_req;
-  assign loan_req[BankCmWr+:CmWrBanks] = '0;
+  assign loan_req[BankCmWr+:CmWrBanks] = cm_wr_bank_req;
   assign ang_bank_rdata                = loan_rdata[BankTable+:AngBanks];
   assign hold_rdata                    = loan_rdata[BankHold+:HoldBanks];
   assign cm_bank_rdata                 = loan_rdata[BankCm+:CmBanks];
-
-  logic unused_cm_wr_rdata;
-  assign unused_cm_wr_rdata = ^loan_rdata[BankCmWr+:CmWrBanks];
+  assign cm_wr_bank_rdata              = loan_rdata[BankCmWr+:CmWrBanks];
 
   // ===========================================================================
   // Job control, registers and ring
@@ -645,6 +645,8 @@ module eu_top
     .wr_ack_err_i     (wr_ack_err),
     .bank_req_o       (cm_bank_req),
     .bank_rdata_i     (cm_bank_rdata),
+    .wr_bank_req_o    (cm_wr_bank_req),
+    .wr_bank_rdata_i  (cm_wr_bank_rdata),
     .busy_o           (cm_busy)
   );
 

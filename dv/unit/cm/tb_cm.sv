@@ -34,6 +34,7 @@ module tb_cm;
   );
 
   localparam int unsigned BankDepth = 256;
+  localparam int unsigned AllBanks = CmBanks + CmWrBanks;
   localparam int unsigned Outstanding = 32;
   localparam int unsigned IdleLimit = 6;
   localparam longint unsigned AddrMask = (64'd1 << AxiAddrW) - 1;
@@ -76,6 +77,9 @@ module tb_cm;
     int unsigned     lat_min;
     int unsigned     lat_max;
     int unsigned     grant_delay;
+    int unsigned     hold_at;
+    int unsigned     hold_cycles;
+    bit              expect_full;
   } case_t;
 
   typedef struct {
@@ -100,36 +104,38 @@ module tb_cm;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
-  cfg_t                                   cfg;
-  logic                                   start;
-  logic                                   flush;
-  logic                                   range_pass;
-  logic                                   rd_grant;
-  logic                                   rd_cmd_valid;
-  logic                                   rd_cmd_ready;
-  rd_cmd_t                                rd_cmd;
-  logic                                   rd_rsv_valid;
-  logic                                   rd_rsv_ready;
-  rd_rsv_t                                rd_rsv;
-  logic                                   rd_data_valid;
-  rd_beat_t                               rd_data;
-  logic                                   cell_valid;
-  logic                                   cell_ready;
-  cfe_out_t                               cell_in;
-  logic                                   out_valid;
-  logic                                   out_ready;
-  thr_in_t                                out_cell;
-  logic                                   wr_cmd_valid;
-  logic                                   wr_cmd_ready;
-  wr_cmd_t                                wr_cmd;
-  logic                                   wr_beat_valid;
-  logic                                   wr_beat_ready;
-  wr_beat_t                               wr_beat;
-  logic                                   wr_ack_valid;
-  logic                                   wr_ack_err;
-  bank_req_t [CmBanks-1:0]                bank_req;
-  logic      [CmBanks-1:0][LoanWordW-1:0] bank_rdata;
-  logic                                   busy;
+  cfg_t                                     cfg;
+  logic                                     start;
+  logic                                     flush;
+  logic                                     range_pass;
+  logic                                     rd_grant;
+  logic                                     rd_cmd_valid;
+  logic                                     rd_cmd_ready;
+  rd_cmd_t                                  rd_cmd;
+  logic                                     rd_rsv_valid;
+  logic                                     rd_rsv_ready;
+  rd_rsv_t                                  rd_rsv;
+  logic                                     rd_data_valid;
+  rd_beat_t                                 rd_data;
+  logic                                     cell_valid;
+  logic                                     cell_ready;
+  cfe_out_t                                 cell_in;
+  logic                                     out_valid;
+  logic                                     out_ready;
+  thr_in_t                                  out_cell;
+  logic                                     wr_cmd_valid;
+  logic                                     wr_cmd_ready;
+  wr_cmd_t                                  wr_cmd;
+  logic                                     wr_beat_valid;
+  logic                                     wr_beat_ready;
+  wr_beat_t                                 wr_beat;
+  logic                                     wr_ack_valid;
+  logic                                     wr_ack_err;
+  bank_req_t [  CmBanks-1:0]                bank_req;
+  logic      [  CmBanks-1:0][LoanWordW-1:0] bank_rdata;
+  bank_req_t [CmWrBanks-1:0]                wr_bank_req;
+  logic      [CmWrBanks-1:0][LoanWordW-1:0] wr_bank_rdata;
+  logic                                     busy;
 
   eu_cm u_dut (
       .clk_i          (clk),
@@ -163,6 +169,8 @@ module tb_cm;
       .wr_ack_err_i   (wr_ack_err),
       .bank_req_o     (bank_req),
       .bank_rdata_i   (bank_rdata),
+      .wr_bank_req_o  (wr_bank_req),
+      .wr_bank_rdata_i(wr_bank_rdata),
       .busy_o         (busy)
   );
 
@@ -391,19 +399,34 @@ module tb_cm;
   // ===========================================================================
 
   // Read data is valid only in the cycle after the request. Other cycles
-  // carry noise, so data taken a cycle late is caught.
+  // carry noise, so data taken a cycle late is caught. Banks keep their
+  // words from case to case, and a word read before the case has written it
+  // is an error.
 
-  logic [LoanWordW-1:0] bank_mem[CmBanks][BankDepth];
+  bank_req_t [ AllBanks-1:0]                all_req;
+  logic      [ AllBanks-1:0][LoanWordW-1:0] all_rdata;
+  logic      [LoanWordW-1:0]                bank_mem    [AllBanks][BankDepth];
+  bit                                       bank_written[AllBanks][BankDepth];
+
+  assign all_req       = {wr_bank_req, bank_req};
+  assign bank_rdata    = all_rdata[CmBanks-1:0];
+  assign wr_bank_rdata = all_rdata[AllBanks-1:CmBanks];
 
   always @(posedge clk) begin
-    for (int bank = 0; bank < CmBanks; bank++) begin
-      bank_rdata[bank] <= $urandom();
-      if (bank_req[bank].req) begin
+    for (int bank = 0; bank < AllBanks; bank++) begin
+      all_rdata[bank] <= $urandom();
+      if (rst_n && all_req[bank].req) begin
         bank_requests = bank_requests + 1;
-        if (bank_req[bank].we) begin
-          bank_mem[bank][bank_req[bank].addr] <= bank_req[bank].wdata;
+        if (all_req[bank].we) begin
+          bank_mem[bank][all_req[bank].addr] <= all_req[bank].wdata;
+          bank_written[bank][all_req[bank].addr] = 1'b1;
         end else begin
-          bank_rdata[bank] <= bank_mem[bank][bank_req[bank].addr];
+          all_rdata[bank] <= bank_mem[bank][all_req[bank].addr];
+          if (!bank_written[bank][all_req[bank].addr]) begin
+            fail($sformatf(
+                 "bank %0d row %0d read before it was written in the case", bank, all_req[bank].addr
+                 ));
+          end
         end
       end
     end
@@ -418,9 +441,14 @@ module tb_cm;
 
   bit          cmd_open;
   int unsigned beats_owed;
+  int unsigned hold_left;
+  int unsigned holds_done;
+  bit          saw_outputs_full;
+  bit          saw_writer_full;
+  bit          saw_queue_full;
   int unsigned wr_row;
   int unsigned wr_beat_index;
-  longint      ack_due_q     [$];
+  longint      ack_due_q        [$];
 
   always @(posedge clk) begin
     if (!models_on) begin
@@ -487,8 +515,19 @@ module tb_cm;
         end
       end
 
-      wr_cmd_ready  <= !cmd_open && ($urandom_range(99) >= cur.wr_stall);
-      wr_beat_ready <= ($urandom_range(99) >= cur.wr_stall);
+      if (cur.hold_cycles != 0 && hold_left == 0 && holds_done < 2
+          && cells_sent >= cur.hold_at + holds_done * total_cells / 2) begin
+        hold_left  = cur.hold_cycles;
+        holds_done = holds_done + 1;
+      end
+      if (hold_left != 0) begin
+        hold_left = hold_left - 1;
+        if (u_dut.u_wr.out_count_q == 2'd3) saw_outputs_full = 1'b1;
+        if (!u_dut.u_wr.room_o && u_dut.u_wr.fill_rows_q != '0) saw_writer_full = 1'b1;
+        if (rd_rsv_valid && !rd_rsv_ready) saw_queue_full = 1'b1;
+      end
+      wr_cmd_ready  <= !cmd_open && (hold_left == 0) && ($urandom_range(99) >= cur.wr_stall);
+      wr_beat_ready <= (hold_left == 0) && ($urandom_range(99) >= cur.wr_stall);
       wr_ack_valid  <= 1'b0;
       wr_ack_err    <= 1'($urandom());
       if (ack_due_q.size() > 0 && ack_due_q[0] <= cycle) begin
@@ -625,12 +664,18 @@ module tb_cm;
     plan_q.delete();
     flight_q.delete();
     ack_due_q.delete();
-    last_due      = 0;
-    delivered     = 0;
-    data_row      = 0;
-    data_beat     = 0;
-    cmd_open      = 1'b0;
-    beats_owed    = 0;
+    last_due         = 0;
+    delivered        = 0;
+    data_row         = 0;
+    data_beat        = 0;
+    cmd_open         = 1'b0;
+    beats_owed       = 0;
+    hold_left        = 0;
+    holds_done       = 0;
+    saw_outputs_full = 1'b0;
+    saw_writer_full  = 1'b0;
+    saw_queue_full   = 1'b0;
+    foreach (bank_written[bank, row]) bank_written[bank][row] = 1'b0;
     wr_row        = 0;
     wr_beat_index = 0;
   endtask
@@ -646,8 +691,8 @@ module tb_cm;
       waited++;
     end
     if (busy) fail($sformatf("busy %0d cycles after %s", IdleLimit, when));
-    for (int bank = 0; bank < CmBanks; bank++) begin
-      if (bank_req[bank].req) fail($sformatf("bank %0d requested after %s", bank, when));
+    for (int bank = 0; bank < AllBanks; bank++) begin
+      if (all_req[bank].req) fail($sformatf("bank %0d requested after %s", bank, when));
     end
   endtask
 
@@ -695,6 +740,14 @@ module tb_cm;
           end
         end
         if (rd_cmds_seen != (cur.init ? 0 : 1)) fail($sformatf("%0d read commands", rd_cmds_seen));
+        if (cur.expect_full && !(saw_outputs_full && saw_writer_full && saw_queue_full)) begin
+          fail($sformatf(
+               "write stall reached full outputs %0d, full writer %0d, full queue %0d",
+               saw_outputs_full,
+               saw_writer_full,
+               saw_queue_full
+               ));
+        end
       end else if (bank_requests != 0) begin
         fail("bank requests without a map");
       end
@@ -720,8 +773,8 @@ module tb_cm;
         if (busy || out_valid || wr_cmd_valid || wr_beat_valid || rd_cmd_valid) begin
           fail("outputs active after reset");
         end
-        for (int bank = 0; bank < CmBanks; bank++) begin
-          if (bank_req[bank].req) fail("bank request after reset");
+        for (int bank = 0; bank < AllBanks; bank++) begin
+          if (all_req[bank].req) fail("bank request after reset");
         end
       end
       expect_q.delete();
@@ -765,6 +818,9 @@ module tb_cm;
     c.lat_min     = 4;
     c.lat_max     = 60;
     c.grant_delay = 5;
+    c.hold_at     = 0;
+    c.hold_cycles = 0;
+    c.expect_full = 1'b0;
     return c;
   endfunction
 
@@ -788,6 +844,10 @@ module tb_cm;
     c.lat_max     = $urandom_range(220, 10);
     c.lat_min     = $urandom_range(c.lat_max, 2);
     c.grant_delay = $urandom_range(300);
+    if ($urandom_range(3) == 0) begin
+      c.hold_at     = $urandom_range((1 << c.log2d) * c.range_count / 2);
+      c.hold_cycles = $urandom_range(800, 50);
+    end
     return c;
   endfunction
 
@@ -856,6 +916,30 @@ module tb_cm;
     c.out_base    = 64'h00_2000_0E80;
     c.stride      = 4096 + 48;
     c.wlog2       = 1;
+    run_case(c);
+
+    // eu_wr stalls long enough for the writer, its output registers and the
+    // map queue to fill, once at an even and once at an odd range start
+    c             = base_case("write_stall");
+    c.range_count = 300;
+    c.stride      = 2416;
+    c.cell_gap    = 0;
+    c.out_stall   = 0;
+    c.wr_stall    = 0;
+    c.rd_gap      = 0;
+    c.lat_min     = 120;
+    c.lat_max     = 200;
+    c.hold_at     = 1500;
+    c.hold_cycles = 1200;
+    c.expect_full = 1'b1;
+    run_case(c);
+
+    c.name        = "write_stall_odd";
+    c.range_start = 301;
+    c.range_count = 294;
+    c.wr_stall    = 10;
+    c.cell_gap    = 5;
+    c.hold_cycles = 700;
     run_case(c);
 
     c = base_case("doppler_pass");
