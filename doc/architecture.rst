@@ -361,8 +361,9 @@ eu_det holds the record until its result arrives and writes it as 32 bytes.
 7.1 Memory on loan
 ------------------
 
-The tile accumulator of eu_nci is idle for the whole range pass, so its
-banks 0 to 17 are lent to eu_ang and eu_det while eu_job holds loan high.
+The tile accumulator of eu_nci is idle for the whole range pass, so all 32
+of its banks are lent to eu_ang, eu_det and eu_cm while eu_job holds loan
+high.
 No SRAM is added. The loan starts with the range pass of an ANG_EN or
 CM_EN job and ends once the pass, or its flush, is over and every borrower
 is idle. eu_nci asserts that it makes no access of its own while the banks
@@ -377,6 +378,8 @@ Banks      Owner    Use
 4 to 7     eu_ang   Two grid pairs, filled and transformed in turn
 8 to 13    eu_ang   Three scratch pairs for the FFT stages and z
 14 to 17   eu_det   Snapshot holds, one record each
+18 to 25   eu_cm    Clutter-map prefetch queue (section 8.2)
+26 to 31   eu_cm    Clutter-map writer's words (section 8.3)
 =========  =======  ====================================================
 
 A 128-bit table beat carries two entries, and its four words go to banks 0
@@ -445,8 +448,9 @@ eu_ang alone.
 With CM_EN the range pass runs section 15 of the specification. A new unit,
 eu_cm (rtl/cm), sits on the cell stream between eu_cfe and eu_thr. It
 prefetches the in map into lent accumulator banks, computes the update and
-the decision of every cell, passes the decision to eu_thr with the cell and
-writes the updated words through eu_wr. No SRAM is added.
+the decision of every cell, passes the decision to eu_thr with the cell, and
+collects the updated words in other lent banks until eu_wr takes them. No
+SRAM is added.
 
 8.1 Cell stream
 ---------------
@@ -481,9 +485,9 @@ burst, as eu_ct does with its slot credits, so read data is never refused.
 No command is sent with CM_INIT.
 
 The queue lives in accumulator banks 18 to 25 (BankCm, CmBanks), lent with
-the banks of eu_ang and eu_det, so LoanBanks grows from 18 to 26. The eight
-banks of 256 x 32 bits hold 1,024 map words. That covers 200 cycles of read
-latency at one word per cycle with room for a whole row in flight. A beat of
+the banks of eu_ang and eu_det. The eight banks of 256 x 32 bits hold 1,024
+map words. That covers 200 cycles of read latency at one word per cycle with
+room for a whole row in flight. A beat of
 two words is written and one word is read per cycle. Every bank request is
 driven from eu_cm's own registers, as the bank interface requires, so a
 lent bank returns its data in the cycle after the request, as for the other
@@ -495,11 +499,62 @@ borrowers.
 eu_nci's power-map client of eu_wr (WrPm) is idle in the range pass and is
 switched to eu_cm there. Each row goes out as one run from the 16-byte
 aligned address at or below CM_OUT_BASE + k·CM_ROW_STRIDE + 8·RANGE_START,
-in write commands that eu_wr splits into bursts of up to 16 beats that
-never cross 4 KB. The half beat outside the row at either end carries no strobes.
+in commands of four beats, fewer at the row's end or before a 4-KB
+boundary. The half beat outside the row at either end carries no strobes.
 A cell's word has always left the queue before its update is written, so an
 in-place map is read before it is rewritten. The range pass ends only after
 every map write is acknowledged, as for every other write.
+
+A command is offered only once all its beats are held in the writer.
+eu_wr gives a client its data FIFO for a whole burst, and a burst waiting on
+cells that eu_thr cannot take until eu_det has written would never finish.
+The writer holds up to eight complete beats and one partial beat, so the
+fill goes on while a command waits. Eight beats meet the range-pass figure
+of section 8.4, and a deeper buffer would only widen the counters.
+
+The words are held in accumulator banks 26 to 31 (BankCmWr, CmWrBanks),
+used as three pairs. The low bank of a pair holds bits 31:0 of a word and
+the high bank bits 62:32. Every word takes one slot in arrival order, and
+slot s lies in pair s mod 3, at row s div 3 of a ring of 24 slots. A beat
+is one or two consecutive slots, so a beat read uses at most two pairs. Only
+map words have slots. The empty half of a row-end or odd-start beat is
+therefore neither written nor read, and its strobes come from the read
+side's count of the row's words. Every bank word that the writer reads has
+been written earlier in the job, which a simulation-only shadow of the
+written words asserts.
+
+The writer decides the bank requests of the next cycle from its own
+registers, with the rules below.
+
+=============  ==============================================================
+Request        Rule
+=============  ==============================================================
+Beat read      The oldest complete beat not yet read, once an output register
+               is free for it, counting the reads in flight, and none of its
+               words is still held
+Word write     The word that arrives, or the word held for its pair, unless
+               the beat read of the same cycle uses that pair
+=============  ==============================================================
+
+A word whose pair is being read waits in the data register of its pair.
+The slots of three reads in a row are consecutive runs of one or two, and
+no pair has a slot in all three, so a held word is written within two
+cycles. The next word for the same pair comes three slots later, so it
+never finds the register occupied. The writer asserts both bounds.
+
+Bank data is valid in the cycle after the request and enters the output
+registers at the end of that cycle. The head register drives eu_wr's beat
+port, and the command comes from registers as well. Three output registers
+cover the three cycles from a read decision to its beat, so a command's
+beats go out at one per cycle. The writer's storage is listed below.
+
+==================  ==============  ======================================
+Store               Size            Contents
+==================  ==============  ======================================
+Banks 26 to 31      24 words        Words of the beats held
+Pair data           3 x 63 bits     Word being written or held
+Output registers    3 x 128 bits    Beats read, head beat to eu_wr
+==================  ==============  ======================================
 
 A map read or write error ends the job through the usual flush. eu_cm drops
 its queue and its pending words on flush, and the loan ends with the range
@@ -513,9 +568,9 @@ The figures below are the targets of the feature.
 ============================================  ===================================
 Item                                          Target
 ============================================  ===================================
-eu_cm area in make synth                      at most 1,000 µm²
-Growth of the block for the feature           at most 1,500 µm²
-SRAM added                                    none (banks 18 to 25 on loan)
+eu_cm area in make synth                      at most 1,300 µm²
+Growth of the block for the feature           at most 1,800 µm²
+SRAM added                                    none (banks 18 to 31 on loan)
 Bus load per cell in the range pass           12 bytes read, 8 bytes written
 Cycles of a 294 x 256 range-only job, OS      at most 10% more with CM_EN than
 range CFAR (P = 16, G = 2), no snapshots      without

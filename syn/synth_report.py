@@ -12,7 +12,7 @@ import sys
 SRAM_LIMIT_BITS = 704 * 1024
 CELL_LIMIT_UM2 = 40000.0
 UNITS = ['job', 'rd', 'wr', 'ct', 'fft', 'nci', 'cfe', 'cm', 'thr', 'pk', 'det', 'ang']
-UNIT_LIMIT_UM2 = {'eu_cm': 1000.0}
+UNIT_LIMIT_UM2 = {'eu_cm': 1300.0}
 
 CELL_RE = re.compile(r'^\s*cell\s*\(\s*"?([\w$]+)"?\s*\)')
 AREA_RE = re.compile(r'^\s*area\s*:\s*([0-9.eE+-]+)')
