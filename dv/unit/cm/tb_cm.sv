@@ -80,6 +80,7 @@ module tb_cm;
     int unsigned     hold_at;
     int unsigned     hold_cycles;
     bit              expect_full;
+    bit              expect_clash;
   } case_t;
 
   typedef struct {
@@ -446,6 +447,7 @@ module tb_cm;
   bit          saw_outputs_full;
   bit          saw_writer_full;
   bit          saw_queue_full;
+  int unsigned clashes;
   int unsigned wr_row;
   int unsigned wr_beat_index;
   longint      ack_due_q        [$];
@@ -534,6 +536,16 @@ module tb_cm;
         void'(ack_due_q.pop_front());
         wr_ack_valid <= 1'b1;
       end
+    end
+  end
+
+  // A complete beat whose word is still held behind a read, sampled between
+  // clock edges where the writer's state has settled
+  always @(negedge clk) begin
+    if (models_on && !flush && u_dut.u_wr.read_clash
+        && 32'(u_dut.u_wr.complete_q) > 32'(u_dut.u_wr.staged)
+        && 32'(u_dut.u_wr.staged) < 3 + 32'(u_dut.u_wr.beat_fire)) begin
+      clashes = clashes + 1;
     end
   end
 
@@ -675,6 +687,7 @@ module tb_cm;
     saw_outputs_full = 1'b0;
     saw_writer_full  = 1'b0;
     saw_queue_full   = 1'b0;
+    clashes          = 0;
     foreach (bank_written[bank, row]) bank_written[bank][row] = 1'b0;
     wr_row        = 0;
     wr_beat_index = 0;
@@ -740,6 +753,7 @@ module tb_cm;
           end
         end
         if (rd_cmds_seen != (cur.init ? 0 : 1)) fail($sformatf("%0d read commands", rd_cmds_seen));
+        if (cur.expect_clash && clashes == 0) fail("no beat read waited for a held word");
         if (cur.expect_full && !(saw_outputs_full && saw_writer_full && saw_queue_full)) begin
           fail($sformatf(
                "write stall reached full outputs %0d, full writer %0d, full queue %0d",
@@ -785,9 +799,9 @@ module tb_cm;
     @(posedge clk);
     range_pass <= 1'b0;
     repeat (3) @(posedge clk);
-    $display("case %-14s D %3d R %4d start %4d W %0d init %0d: %0d cells in %0d cycles", cur.name,
-             rows, cur.range_count, cur.range_start, cur.wlog2, cur.init, total_cells,
-             cycles_in_case);
+    $display("case %-14s D %3d R %4d start %4d W %0d init %0d: %0d cells in %0d cycles, %0d waits",
+             cur.name, rows, cur.range_count, cur.range_start, cur.wlog2, cur.init, total_cells,
+             cycles_in_case, clashes);
   endtask
 
   // ===========================================================================
@@ -796,31 +810,32 @@ module tb_cm;
 
   function automatic case_t base_case(string name);
     case_t c;
-    c.name        = name;
-    c.run         = RunMap;
-    c.finish      = EndNormal;
-    c.init        = 1'b0;
-    c.log2d       = 5;
-    c.range_start = 0;
-    c.range_count = 16;
-    c.wlog2       = 3;
-    c.mant        = 32'h5000;
-    c.expo        = 26;
-    c.in_base     = 64'h12_3450_0000;
-    c.out_base    = 64'h34_5670_0000;
-    c.stride      = 16 * ((8 * c.range_count + 15) / 16);
-    c.cells       = 0;
-    c.stop_at     = 0;
-    c.cell_gap    = 20;
-    c.out_stall   = 20;
-    c.wr_stall    = 20;
-    c.rd_gap      = 10;
-    c.lat_min     = 4;
-    c.lat_max     = 60;
-    c.grant_delay = 5;
-    c.hold_at     = 0;
-    c.hold_cycles = 0;
-    c.expect_full = 1'b0;
+    c.name         = name;
+    c.run          = RunMap;
+    c.finish       = EndNormal;
+    c.init         = 1'b0;
+    c.log2d        = 5;
+    c.range_start  = 0;
+    c.range_count  = 16;
+    c.wlog2        = 3;
+    c.mant         = 32'h5000;
+    c.expo         = 26;
+    c.in_base      = 64'h12_3450_0000;
+    c.out_base     = 64'h34_5670_0000;
+    c.stride       = 16 * ((8 * c.range_count + 15) / 16);
+    c.cells        = 0;
+    c.stop_at      = 0;
+    c.cell_gap     = 20;
+    c.out_stall    = 20;
+    c.wr_stall     = 20;
+    c.rd_gap       = 10;
+    c.lat_min      = 4;
+    c.lat_max      = 60;
+    c.grant_delay  = 5;
+    c.hold_at      = 0;
+    c.hold_cycles  = 0;
+    c.expect_full  = 1'b0;
+    c.expect_clash = 1'b0;
     return c;
   endfunction
 
@@ -941,6 +956,21 @@ module tb_cm;
     c.cell_gap    = 5;
     c.hold_cycles = 700;
     run_case(c);
+
+    // Continuous cells against a stalling eu_wr, so beat reads catch up with
+    // words still held behind the read before
+    for (int n = 0; n < 3; n++) begin
+      c              = base_case($sformatf("held_word_%0d", n));
+      c.range_count  = 150 + n;
+      c.range_start  = n;
+      c.stride       = 1216;
+      c.cell_gap     = 0;
+      c.out_stall    = 0;
+      c.rd_gap       = 0;
+      c.wr_stall     = 10 + 10 * n;
+      c.expect_clash = 1'b1;
+      run_case(c);
+    end
 
     c = base_case("doppler_pass");
     c.run = RunDoppler;
