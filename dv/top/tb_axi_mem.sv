@@ -23,6 +23,16 @@ module tb_axi_mem
     input logic hold_aw_i,
     input logic hold_w_i,
 
+    // Long write holds: each channel set in hold_mask_i (bit 0 AW, bit 1 W,
+    // bit 2 B) alternates between held spans of hold_min_i to hold_max_i
+    // cycles and open spans of open_min_i to open_max_i, on its own timer. A
+    // clear mask leaves the channels as they were.
+    input int unsigned hold_min_i,
+    input int unsigned hold_max_i,
+    input int unsigned open_min_i,
+    input int unsigned open_max_i,
+    input logic [2:0] hold_mask_i,
+
     // Read address
     input  logic [ 3:0] arid_i,
     input  logic [39:0] araddr_i,
@@ -95,7 +105,13 @@ module tb_axi_mem
     logic [1:0]      resp;
     logic [39:0]     addr;
     int unsigned     beats;
+    longint unsigned done;
   } resp_t;
+
+  localparam int unsigned HoldAw = 0;
+  localparam int unsigned HoldW = 1;
+  localparam int unsigned HoldB = 2;
+  localparam int unsigned HoldChannels = 3;
 
   // ===========================================================================
   // State
@@ -139,6 +155,16 @@ module tb_axi_mem
     errors++;
     $display("ERROR: AXI %0t cycle %0d: %s", $time, cycle, what);
   endfunction
+
+  // Long write holds and the longest waits of the write channels
+  logic [2:0] span_held_q;
+  int unsigned span_left_q[HoldChannels];
+  longint unsigned hold_spans[HoldChannels];
+  longint unsigned aw_wait;
+  longint unsigned w_wait;
+  longint unsigned aw_wait_max;
+  longint unsigned w_wait_max;
+  longint unsigned b_delay_max;
 
   // ===========================================================================
   // Manager request checks
@@ -200,6 +226,10 @@ module tb_axi_mem
       aw_hold_q      <= 1'b0;
       w_hold_q       <= 1'b0;
       run_q          <= 1'b0;
+      span_held_q    <= '0;
+      aw_wait        <= 0;
+      w_wait         <= 0;
+      for (int i = 0; i < HoldChannels; i++) span_left_q[i] <= 0;
     end else begin
       automatic int unsigned beat = r_beat;
       automatic int unsigned rd_count = rd_outstanding;
@@ -224,6 +254,25 @@ module tb_axi_mem
         fail("AXI valid or ready output unknown");
       if (run_q && bready_i !== 1'b1) fail("bready low after the first cycle out of reset");
       run_q <= 1'b1;
+
+      // Long write holds
+      for (int i = 0; i < HoldChannels; i++) begin
+        if (!hold_mask_i[i]) begin
+          span_held_q[i] <= 1'b0;
+          span_left_q[i] <= 0;
+        end else if (span_left_q[i] > 1) begin
+          span_left_q[i] <= span_left_q[i] - 1;
+        end else begin
+          span_held_q[i] <= !span_held_q[i];
+          if (span_held_q[i]) span_left_q[i] <= latency(open_min_i, open_max_i);
+          else span_left_q[i] <= latency(hold_min_i, hold_max_i);
+          if (!span_held_q[i]) hold_spans[i] <= hold_spans[i] + 1;
+        end
+      end
+      aw_wait <= (awvalid_i && !awready_o) ? aw_wait + 1 : 0;
+      w_wait  <= (wvalid_i && !wready_o) ? w_wait + 1 : 0;
+      if (awvalid_i && !awready_o && aw_wait + 1 > aw_wait_max) aw_wait_max <= aw_wait + 1;
+      if (wvalid_i && !wready_o && w_wait + 1 > w_wait_max) w_wait_max <= w_wait + 1;
 
       // Read address
       if (arvalid_i && arready_o) begin
@@ -297,8 +346,9 @@ module tb_axi_mem
         w_queue.push_back(w);
         w_beats++;
       end
-      awready_o <= (aw_queue.size() < AcceptWrites) && !stall() && !hold_aw_i;
-      wready_o  <= (w_queue.size() < WriteBuffer) && !stall() && !hold_w_i;
+      awready_o <= (aw_queue.size() < AcceptWrites) && !stall() && !hold_aw_i &&
+          !span_held_q[HoldAw];
+      wready_o <= (w_queue.size() < WriteBuffer) && !stall() && !hold_w_i && !span_held_q[HoldW];
 
       // Commit a burst once its address and all its beats are in
       while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) begin
@@ -321,18 +371,21 @@ module tb_axi_mem
         r.resp  = resp[1:0];
         r.addr  = b.addr;
         r.beats = b.beats;
+        r.done  = cycle;
         b_queue.push_back(r);
       end
 
       // Write response, in order
       if (bvalid_o && bready_i) begin
         b_free = 1'b1;
+        if (cycle - b_queue[0].done > b_delay_max) b_delay_max <= cycle - b_queue[0].done;
         eu_case_acked(longint'(b_queue[0].addr), int'(b_queue[0].beats), int'(b_queue[0].resp));
         void'(b_queue.pop_front());
         wr_count--;
       end
       if (b_free) begin
-        if (b_queue.size() > 0 && b_queue[0].due <= cycle && !stall() && !hold_b_i) begin
+        if (b_queue.size() > 0 && b_queue[0].due <= cycle && !stall() && !hold_b_i &&
+            !span_held_q[HoldB]) begin
           bvalid_o <= 1'b1;
           bresp_o  <= b_queue[0].resp;
         end else begin
@@ -355,6 +408,13 @@ module tb_axi_mem
     wr_peak   = 0;
     rd_errors = 0;
     wr_errors = 0;
+  end
+
+  initial begin
+    aw_wait_max = 0;
+    w_wait_max  = 0;
+    b_delay_max = 0;
+    foreach (hold_spans[i]) hold_spans[i] = 0;
   end
 
   // ===========================================================================

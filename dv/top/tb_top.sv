@@ -77,6 +77,11 @@ module tb_top
   logic                hold_b;
   logic                hold_aw;
   logic                hold_w;
+  int unsigned         hold_min;
+  int unsigned         hold_max;
+  int unsigned         open_min;
+  int unsigned         open_max;
+  logic        [  2:0] hold_mask;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -148,6 +153,11 @@ module tb_top
       .hold_b_i    (hold_b),
       .hold_aw_i   (hold_aw),
       .hold_w_i    (hold_w),
+      .hold_min_i  (hold_min),
+      .hold_max_i  (hold_max),
+      .open_min_i  (open_min),
+      .open_max_i  (open_max),
+      .hold_mask_i (hold_mask),
       .arid_i      (arid),
       .araddr_i    (araddr),
       .arlen_i     (arlen),
@@ -1388,6 +1398,11 @@ module tb_top
     stall_pct  = int'(eu_dpi_knob("stall_pct"));
     port_on    = eu_dpi_knob("port_log") != 0;
     cm_watch   = eu_dpi_knob("reset_cm_writes") != 0;
+    hold_min   = int'(eu_dpi_knob("hold_min"));
+    hold_max   = int'(eu_dpi_knob("hold_max"));
+    open_min   = int'(eu_dpi_knob("open_min"));
+    open_max   = int'(eu_dpi_knob("open_max"));
+    hold_mask  = 3'(eu_dpi_knob("hold_mask"));
     $display(
         "test %s seed %0d: %0d phases, budget %0d cycles, read latency %0d to %0d, stalls %0d%%",
         test, seed, phases, budget, rd_lat_min, rd_lat_max, stall_pct);
