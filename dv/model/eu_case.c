@@ -1360,6 +1360,7 @@ static void case_abort_err(void) {
 #include "eu_case_ang_abort.c"
 #include "eu_case_ring4k.c"
 #include "eu_case_cm.c"
+#include "eu_case_cm_stress.c"
 
 typedef struct {
   const char *name;
@@ -1405,7 +1406,9 @@ static const case_entry_t cases[] = {
     {"cm_switch", case_cm_switch},         {"cm_slices", case_cm_slices},
     {"cm_d32_peak", case_cm_d32_peak},     {"cm_validation", case_cm_validation},
     {"cm_reset", case_cm_reset},           {"cm_perf", case_cm_perf},
-    {"cm_false_alarm", case_cm_false_alarm}, {"cm_random", case_cm_random}};
+    {"cm_false_alarm", case_cm_false_alarm}, {"cm_random", case_cm_random},
+    {"cm_stall", case_cm_stall},           {"cm_stall_snap", case_cm_stall_snap},
+    {"cm_stall_err", case_cm_stall_err},   {"cm_stall_rows", case_cm_stall_rows}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

@@ -1570,7 +1570,8 @@ static void test_cases(void) {
                  strcmp(name, "random") == 0 || strcmp(name, "overflow_tile") == 0 ||
                  strcmp(name, "ang_errors") == 0 || strcmp(name, "ang_reset") == 0 ||
                  strcmp(name, "ang_random") == 0 || strcmp(name, "cm_errors") == 0 ||
-                 strcmp(name, "cm_reset") == 0 || strcmp(name, "cm_random") == 0;
+                 strcmp(name, "cm_reset") == 0 || strcmp(name, "cm_random") == 0 ||
+                 strcmp(name, "cm_stall_err") == 0;
     if (strncmp(name, "perf_", 5) == 0 || strcmp(name, "cm_false_alarm") == 0) continue;
     CHECK(eu_case_build(name, 1) == 0, "case %s does not build", name);
     printf("--- case %s: %u descriptors, budget %lld cycles\n", name, eu_case_ring_count(0),
@@ -1605,6 +1606,69 @@ static void test_cases(void) {
         errors, (unsigned long long)eu_case_mismatches());
 }
 
+/* ---------------------------------------------------------------------------
+ * Port accounting of the clutter-map stall cases
+ * --------------------------------------------------------------------------- */
+
+/* Hooks of eu_case_cm_stress.c that the testbench calls over DPI */
+void eu_cm_stress_beat(int job, long long addr, int strb, int write);
+void eu_cm_stress_aw(int job, long long addr, int beats);
+void eu_cm_stress_hold(int job, long long cycles);
+void eu_cm_stress_gap(int job, long long cycles);
+void eu_cm_stress_bus(long long aw_wait, long long w_wait, long long b_delay, long long spans);
+
+enum { PORT_CLEAN, PORT_LOST, PORT_TWICE, PORT_MOVED, PORT_STROBE, PORT_UNREAD, PORT_EARLY };
+
+/* Map beats of every row run as a correct block would show them at the
+ * ports, with one fault planted in job 1, which works in place */
+static int cm_stall_port_run(int fault) {
+  eu_mem_t *dut   = eu_case_dut();
+  uint64_t  base  = eu_case_ring_base(0);
+  unsigned  count = eu_case_ring_count(0);
+  eu_model_ring(dut, base, eu_case_ring_size(0), eu_case_ring_desc(0), 0, count);
+  for (unsigned n = 0; n < count; n++) {
+    uint64_t  desc = base + (uint64_t)eu_case_ring_desc(0) * n;
+    eu_desc_t d;
+    eu_model_fetch(dut, desc, eu_case_ring_desc(0), &d);
+    eu_case_burst(desc + EU_CPL_WORD, 2);
+    for (unsigned k = 0; k < (1u << d.log2d); k++) {
+      uint64_t first = 8ull * d.range_start + (uint64_t)k * d.cm_row_stride;
+      uint64_t end   = first + 8ull * d.range_count;
+      uint64_t last  = (end - 1) & ~15ull;
+      for (uint64_t off = first & ~15ull; off < end; off += 16) {
+        int planted = n == 1 && k == 5 && off == (fault == PORT_STROBE ? last : (first & ~15ull) + 32);
+        unsigned strb = (off >= first ? 0x00FFu : 0) | (off + 8 < end ? 0xFF00u : 0);
+        if (!(planted && fault == PORT_UNREAD))
+          eu_cm_stress_beat((int)n, (long long)(d.cm_in_base + off), 0, 0);
+        if (planted && fault == PORT_EARLY) eu_cm_stress_aw((int)n, (long long)(d.cm_out_base + off + 16), 1);
+        eu_cm_stress_aw((int)n, (long long)(d.cm_out_base + off), 1);
+        if (planted && fault == PORT_LOST) continue;
+        if (planted && fault == PORT_STROBE) strb = 0xFFFFu;
+        uint64_t to = planted && fault == PORT_MOVED ? off + d.cm_row_stride : off;
+        eu_cm_stress_beat((int)n, (long long)(d.cm_out_base + to), (int)strb, 1);
+        if (planted && fault == PORT_TWICE)
+          eu_cm_stress_beat((int)n, (long long)(d.cm_out_base + off), (int)strb, 1);
+      }
+      eu_cm_stress_hold((int)n, 1000);
+      eu_cm_stress_gap((int)n, 1000);
+    }
+  }
+  eu_cm_stress_bus(1000, 1000, 1000, 10);
+  return eu_case_check();
+}
+
+static void test_cm_stall_ports(void) {
+  static const char *const name[] = {"a clean run", "a lost write beat", "a write beat seen twice",
+                                     "a write beat one row off", "a half beat with strobes high",
+                                     "an unread beat", "a write before its read in place"};
+  for (int fault = PORT_CLEAN; fault <= PORT_EARLY; fault++) {
+    CHECK(eu_case_build("cm_stall_rows", 1) == 0, "cm_stall_rows does not build");
+    int errors = cm_stall_port_run(fault);
+    if (fault == PORT_CLEAN) CHECK(errors == 0, "cm_stall_rows: %s gives %d errors", name[fault], errors);
+    else CHECK(errors != 0, "cm_stall_rows: %s is not found", name[fault]);
+  }
+}
+
 int main(int argc, char **argv) {
   (void)argc;
   (void)argv;
@@ -1626,6 +1690,7 @@ int main(int argc, char **argv) {
   test_ang_job();
   test_ang_cube();
   test_cases();
+  test_cm_stall_ports();
   printf("model self-test: %d checks, %d failures\n", checks, failures);
   printf(failures ? "TEST FAILED\n" : "TEST PASSED\n");
   return failures ? 1 : 0;

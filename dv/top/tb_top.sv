@@ -1235,6 +1235,7 @@ module tb_top
   `include "tb_ang_abort.svh"
   `include "tb_ring4k.svh"
   `include "tb_cm.svh"
+  `include "tb_cm_stress.svh"
 
   // ===========================================================================
   // Register checks
@@ -1398,6 +1399,7 @@ module tb_top
     stall_pct  = int'(eu_dpi_knob("stall_pct"));
     port_on    = eu_dpi_knob("port_log") != 0;
     cm_watch   = eu_dpi_knob("reset_cm_writes") != 0;
+    cms_on     = eu_dpi_knob("cms_on") != 0;
     hold_min   = int'(eu_dpi_knob("hold_min"));
     hold_max   = int'(eu_dpi_knob("hold_max"));
     open_min   = int'(eu_dpi_knob("open_min"));
@@ -1457,6 +1459,8 @@ module tb_top
         continue;
       end
 
+      if (phase == 0 && eu_dpi_knob("cms_abort") != 0) cm_stall_abort(phase);
+
       // Reset in mid-job: the ring is run again from the start afterwards
       if (phase == 0 && eu_dpi_knob("reset_wbeats") != 0) begin
         wait (u_mem.w_beats >= longint'(eu_dpi_knob("reset_wbeats")));
@@ -1484,6 +1488,7 @@ module tb_top
     // Results
     // ===========================================================================
 
+    if (cms_on) cm_stress_summary();
     check_errors = eu_dpi_check();
     if (check_errors != 0) fail($sformatf("%0d memory or invariant errors", check_errors));
     errors += u_mem.errors + u_mem.quiet_errors();
