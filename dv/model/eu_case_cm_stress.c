@@ -401,7 +401,7 @@ static void case_cm_stall(void) {
   for (unsigned comb = 0; comb < 3; comb++) {
     for (unsigned odd = 0; odd < 2; odd++) {
       unsigned  v = 2 * comb + odd;
-      eu_desc_t d = cms_range_job(6, 1, 301 + 110 * v, 96 + v, comb);
+      eu_desc_t d = cms_range_job(6, 1, 301 + 110 * v, 70 + v, comb);
       if (comb == 1 && odd) d.cm_out_base = d.cm_in_base;
       if (comb == 2 && odd) {
         d.peak_en   = 0;
@@ -411,7 +411,7 @@ static void case_cm_stall(void) {
       cms_add(&d);
     }
   }
-  eu_desc_t init = cms_range_job(6, 1, 37, 151, 0);
+  eu_desc_t init = cms_range_job(6, 1, 37, 101, 0);
   init.cm_init   = 1;
   cm_watch_in(&init);
   cms_add(&init);

@@ -43,20 +43,20 @@
 
   // Descriptor that was fetched last, which owns all traffic until the next
   // fetch because jobs never overlap
-  bit              cms_on;
-  int              cms_job;
-  longint unsigned cms_map_reads;
-  longint unsigned cms_map_writes;
+  bit                     cms_on;
+  int                     cms_job;
+  longint unsigned        cms_map_reads;
+  longint unsigned        cms_map_writes;
 
-  cms_burst_t      cms_ar           [$];
-  cms_burst_t      cms_aw           [$];
-  logic     [15:0] cms_w            [$];
-  int unsigned     cms_r_beat;
-  int unsigned     cms_w_beat;
-  bit              cms_aw_wait;
-  bit              cms_aw_map;
-  longint unsigned cms_aw_since;
-  longint unsigned cms_ar_last;
+  cms_burst_t             cms_ar         [$];
+  cms_burst_t             cms_aw         [$];
+  logic            [15:0] cms_w          [$];
+  int unsigned            cms_r_beat;
+  int unsigned            cms_w_beat;
+  bit                     cms_aw_wait;
+  bit                     cms_aw_map;
+  longint unsigned        cms_aw_since;
+  longint unsigned        cms_ar_last;
 
   // ===========================================================================
   // Map traffic, beat by beat
@@ -109,7 +109,8 @@
 
       // Read data
       if (rvalid && rready && cms_ar.size() != 0) begin
-        eu_cm_stress_beat(cms_ar[0].job, longint'(cms_ar[0].addr) + longint'(16 * cms_r_beat), 0, 0);
+        eu_cm_stress_beat(cms_ar[0].job, longint'(cms_ar[0].addr) + longint'(16 * cms_r_beat), 0,
+                          0);
         cms_r_beat++;
         if (cms_r_beat == cms_ar[0].beats) begin
           void'(cms_ar.pop_front());
@@ -141,13 +142,13 @@
   // while the map writer and the prefetch queue fill, then abort. The holds
   // stay on for a while into the flush.
   task automatic cm_stall_abort(input int phase);
-    int              n = int'(eu_dpi_knob("cms_abort")) - 1;
-    longint unsigned writes = longint'(eu_dpi_knob("cms_abort_writes"));
-    int              tries = 0;
-    int              waited;
-    logic   [39:0]   addr;
-    longint unsigned held_from;
-    longint unsigned reads_before;
+    int                     n = int'(eu_dpi_knob("cms_abort")) - 1;
+    longint unsigned        writes = longint'(eu_dpi_knob("cms_abort_writes"));
+    int                     tries = 0;
+    int                     waited;
+    logic            [39:0] addr;
+    longint unsigned        held_from;
+    longint unsigned        reads_before;
     wait (cms_job == n && cms_map_writes >= writes);
 
     forever begin
@@ -182,7 +183,11 @@
       fail($sformatf("descriptor %0d: map write %010h no longer held at the abort", n, addr));
     abort_now(n, $sformatf(
               "with the map write %010h held for %0d cycles after %0d map writes, %0d map reads accepted meanwhile",
-              addr, cycle - held_from, cms_map_writes, cms_map_reads - reads_before), 1'b1);
+              addr,
+              cycle - held_from,
+              cms_map_writes,
+              cms_map_reads - reads_before
+              ), 1'b1);
     eu_dpi_note(phase, n, NoteAbort);
     repeat (300) @(posedge clk);
     set_holds(1'b0, 1'b0);
@@ -190,9 +195,10 @@
 
   // Longest waits of the write channels, for the model's check
   task automatic cm_stress_summary();
-    $display("write stalls: %0d AW, %0d W and %0d B spans, longest waits AW %0d, W %0d, longest response delay %0d cycles",
-             u_mem.hold_spans[0], u_mem.hold_spans[1], u_mem.hold_spans[2], u_mem.aw_wait_max,
-             u_mem.w_wait_max, u_mem.b_delay_max);
+    $display(
+        "write stalls: %0d AW, %0d W and %0d B spans, longest waits AW %0d, W %0d, longest response delay %0d cycles",
+        u_mem.hold_spans[0], u_mem.hold_spans[1], u_mem.hold_spans[2], u_mem.aw_wait_max,
+        u_mem.w_wait_max, u_mem.b_delay_max);
     eu_cm_stress_bus(longint'(u_mem.aw_wait_max), longint'(u_mem.w_wait_max),
                      longint'(u_mem.b_delay_max),
                      longint'(u_mem.hold_spans[0] + u_mem.hold_spans[1] + u_mem.hold_spans[2]));
