@@ -245,11 +245,6 @@ static int post_cm_stress(void) {
            (unsigned long long)c->hold, (unsigned long long)c->gap);
     errors += c->order_errors != 0;
     if (j->code != EU_CODE_OK) continue;
-    if ((d->snap_en || d->ang_en) && records < (uint32_t)eu_case_knob("cms_records_min")) {
-      printf("ERROR: %s job %u: %u records, too few to meet the map writes\n", S.name, n,
-             records);
-      errors++;
-    }
     if (d->cm_init) {
       if (c->rd_total != 0) {
         printf("ERROR: %s job %u: CM_INIT job read %llu beats of its in map\n", S.name, n,
@@ -389,6 +384,17 @@ static void cms_next_frame(eu_desc_t *d, unsigned comb, double alpha) {
   eu_gen_power_map(S.init, &S.rng, d, l.lo, l.hi, &s, 0.3, 0, 0);
 }
 
+/* Jobs with gathers need records enough for their writes to meet the map
+ * writes */
+#define CMS_RECORDS_MIN 8
+
+static void cms_records(const eu_desc_t *d) {
+  unsigned records = cm_dry(d, NULL, 0).records;
+  printf("%s: %u records from the model, %u written\n", S.name, records,
+         records < d->rec_limit ? records : d->rec_limit);
+  cm_require(records >= CMS_RECORDS_MIN, "too few records to meet the map writes");
+}
+
 /* ===========================================================================
  * Cases
  * =========================================================================== */
@@ -429,16 +435,19 @@ static void case_cm_stall_snap(void) {
   s.snap_en   = 1;
   fill_dc(&s);
   cm_fill_in(&s, CM_ALPHA);
+  cms_records(&s);
   cms_add(&s);
 
   for (unsigned v = 0; v < 2; v++) {
     eu_desc_t a = cms_grid_job(6, 511 + 2 * v, 41 + v, &grid);
     a.snap_en   = 1;
     a.peak_en   = v;
+    a.combine   = EU_COMBINE_OR;
     a.rec_limit = 96;
     cm_set(&a, 3, 2 * v, CM_ALPHA);
     cm_place(&a, v, 0);
     cm_fill_in(&a, CM_ALPHA);
+    cms_records(&a);
     cms_add(&a);
   }
 
@@ -447,9 +456,9 @@ static void case_cm_stall_snap(void) {
   cm_set(&b, 2, 1, 2.0);
   cm_place(&b, 0, 0);
   cm_fill_in(&b, 2.0);
+  cms_records(&b);
   cms_add(&b);
   cms_knobs(7);
-  set_knob("cms_records_min", 8);
 }
 
 /* A map write error under stalled writes, then CM_INIT on the same cells and
