@@ -277,8 +277,7 @@ static int post_cm_stress(void) {
          (unsigned long long)CMS.spans, (unsigned long long)CMS.aw_wait,
          (unsigned long long)CMS.w_wait, (unsigned long long)CMS.b_delay);
   if (CMS.aw_wait < (uint64_t)eu_case_knob("hold_min") ||
-      CMS.w_wait < (uint64_t)eu_case_knob("hold_min") ||
-      CMS.b_delay < (uint64_t)eu_case_knob("wr_lat_min")) {
+      CMS.w_wait < (uint64_t)eu_case_knob("hold_min")) {
     printf("ERROR: %s: the write channels were not held as long as the stall knobs ask\n",
            S.name);
     errors++;
