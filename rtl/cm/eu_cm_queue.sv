@@ -4,10 +4,14 @@
 
 `include "eu_assert.svh"
 
-// A slot holds two map words in one bank group of four banks (word 0 low and
-// high, word 1 low and high), and consecutive slots alternate between the two
-// groups. A read beat fills one slot and a read takes a whole slot, so a read
-// blocks at most one write, which then goes a cycle later.
+// Word w of the queue sits in bank pair w mod 4 (low half in the even bank,
+// high half in the odd one) at row w / 4, with no gap at row ends. A beat
+// writes two neighbouring words and a read takes one, so a read meets at most
+// one word of a beat, which then goes a cycle later.
+//
+// Read words go straight into the update pipeline, which holds the only
+// copies. A word that finds the pipeline full is dropped, with the read
+// behind it, and read again.
 
 module eu_cm_queue
   import eu_pkg::*;
@@ -39,14 +43,14 @@ module eu_cm_queue
     output logic                                     busy_o
 );
 
-  localparam int unsigned Groups = 2;
-  localparam int unsigned SlotW = LoanRowW + 1;  // 512 slots of two words
-  localparam int unsigned PtrW = SlotW + 1;
-  localparam int unsigned QueueWords = 2 ** (SlotW + 1);
+  localparam int unsigned Pairs = CmBanks / 2;
+  localparam int unsigned PairW = $clog2(Pairs);
+  localparam int unsigned WordW = LoanRowW + PairW;  // 1,024 words
+  localparam int unsigned PtrW = WordW + 1;
+  localparam int unsigned QueueWords = 2 ** WordW;
   localparam int unsigned CreditW = $clog2(QueueWords + 1);
-  localparam int unsigned LandDepth = 4;
-  localparam int unsigned LandCountW = $clog2(LandDepth + 1);
   localparam int unsigned RsvWordW = RsvElemW - 1;
+  localparam int unsigned MapWordW = 2 * LoanWordW;
 
   // ===========================================================================
   // Job state
@@ -91,39 +95,26 @@ module eu_cm_queue
   // Credits
   // ===========================================================================
 
-  // used_q counts the words reserved or held, plus one pad word per row when
-  // R is odd, because the last beat of such a row fills only half a slot.
+  // A word holds its credit until the update pipeline takes it, because a
+  // word that is dropped on landing is read again from its bank.
 
-  logic [  CreditW-1:0] used_q;
-  logic [RangeCntW-1:0] rsv_left_q;
-  logic [ RsvWordW-1:0] rsv_words;
-  logic                 rsv_row_end;
-  logic [  CreditW-1:0] rsv_need;
-  logic                 rsv_fire;
-  logic                 read_go;
+  logic [ CreditW-1:0] used_q;
+  logic [RsvWordW-1:0] rsv_words;
+  logic                rsv_fire;
+  logic                land;
 
   assign rsv_words = rd_rsv_i.elems[RsvElemW-1:1];
-  assign rsv_row_end = (RangeCntW'(rsv_words) == rsv_left_q);
-  assign rsv_need = CreditW'(rsv_words) + CreditW'(rsv_row_end && row_words_i[0]);
   assign rd_rsv_ready_o = fetch_q && range_pass_i && !flush_i
-                        && (32'(used_q) + 32'(rsv_need) <= QueueWords);
+                        && (32'(used_q) + 32'(rsv_words) <= QueueWords);
   assign rsv_fire = rd_rsv_valid_i && rd_rsv_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q     <= '0;
-      rsv_left_q <= '0;
-    end else if (flush_i) begin
-      used_q     <= '0;
-      rsv_left_q <= '0;
-    end else if (start_i) begin
-      used_q     <= '0;
-      rsv_left_q <= row_words_i;
+      used_q <= '0;
+    end else if (flush_i || start_i) begin
+      used_q <= '0;
     end else begin
-      used_q <= used_q + (rsv_fire ? rsv_need : '0) - (read_go ? CreditW'(2) : '0);
-      if (rsv_fire) begin
-        rsv_left_q <= rsv_row_end ? row_words_i : rsv_left_q - RangeCntW'(rsv_words);
-      end
+      used_q <= used_q + (rsv_fire ? CreditW'(rsv_words) : '0) - CreditW'(land);
     end
   end
 
@@ -131,26 +122,29 @@ module eu_cm_queue
   // Beat capture
   // ===========================================================================
 
-  // Bit 63 of word 0 is ignored on read, so it carries the half-slot mark of
-  // a row's last beat through the bank.
+  // The two words of a beat go to consecutive pairs, so the first word goes
+  // to the pairs of the capture pointer's parity.
 
-  logic [AxiDataW-1:0] beat_q       [Groups];
-  logic [    PtrW-1:0] cap_slot_q;
-  logic [    PtrW-1:0] sched_slot_q;
-  logic [    PtrW-1:0] rd_slot_q;
-  logic [AxiDataW-1:0] beat_in;
+  logic [    PtrW-1:0] cap_q;
+  logic [   PairW-1:0] cap_pair;
+  logic [   Pairs-1:0] staged;
+  logic [MapWordW-1:0] stage_q     [Pairs];
   logic                capture;
+  logic                capture_two;
 
-  assign capture = rd_data_valid_i && fetch_q && !flush_i;
+  assign capture     = rd_data_valid_i && fetch_q && !flush_i;
+  assign capture_two = rd_data_i.mask[2];
+  assign cap_pair    = cap_q[PairW-1:0];
 
-  always_comb begin
-    beat_in     = rd_data_i.data;
-    beat_in[63] = !rd_data_i.mask[2];
-  end
+  for (genvar pair = 0; pair < Pairs; pair++) begin : gen_stage
+    assign staged[pair] = capture && ((PairW'(pair) == cap_pair)
+                                   || (capture_two && (PairW'(pair) == cap_pair + 1'b1)));
 
-  always_ff @(posedge clk_i) begin
-    if (capture) begin
-      beat_q[cap_slot_q[0]] <= beat_in;
+    always_ff @(posedge clk_i) begin
+      if (staged[pair]) begin
+        stage_q[pair] <= (cap_q[0] == 1'(pair % 2)) ? rd_data_i.data[MapWordW-1:0]
+                                                    : rd_data_i.data[2*MapWordW-1:MapWordW];
+      end
     end
   end
 
@@ -158,180 +152,147 @@ module eu_cm_queue
   // Bank schedule
   // ===========================================================================
 
-  // Reads come at most every other cycle and win their group. The oldest
-  // waiting slots are written in order. A slot waits only behind a read, and
-  // no read follows a read, so two waiting slots always go out together.
+  // A read wins its pair, and a staged word that meets it is written in the
+  // next cycle. Successive reads are of neighbouring words, so a word is held
+  // back at most once, and its pair is staged again two cycles later at the
+  // earliest.
 
-  logic [      PtrW-1:0] pending;
-  logic [           1:0] candidates;
-  logic                  write_first;
-  logic                  write_second;
-  logic [    Groups-1:0] req_d;
-  logic [    Groups-1:0] we_d;
-  logic [  LoanRowW-1:0] row_d        [Groups];
-  logic [    Groups-1:0] req_q;
-  logic [    Groups-1:0] we_q;
-  logic [  LoanRowW-1:0] row_q        [Groups];
-  logic                  read_q;
-  logic                  read_group_q;
-  logic                  due_q;
-  logic                  due_group_q;
-  logic [LandCountW-1:0] land_count_q;
-  logic [LandCountW-1:0] land_next;
-  logic                  land_two;
-  logic                  pop;
-  logic [      PtrW-1:0] second_slot;
-  logic                  read_group;
+  logic [    PtrW-1:0] land_q;
+  logic [    PtrW-1:0] front_q;
+  logic [    PtrW-1:0] front_d;
+  logic [   Pairs-1:0] held_q;
+  logic [   Pairs-1:0] held_d;
+  logic [   Pairs-1:0] want;
+  logic [   Pairs-1:0] meet;
+  logic [   Pairs-1:0] write;
+  logic                read_q;
+  logic                due_q;
+  logic                drop;
+  logic [    PtrW-1:0] rd_word;
+  logic [   PairW-1:0] rd_pair;
+  logic                read_go;
+  logic [LoanRowW-1:0] cap_row;
+  logic [LoanRowW-1:0] cap_row_next;
+  logic [LoanRowW-1:0] cap_row_last;
+  logic [   Pairs-1:0] req_d;
+  logic [   Pairs-1:0] we_d;
+  logic [LoanRowW-1:0] row_d        [Pairs];
+  logic [   Pairs-1:0] req_q;
+  logic [   Pairs-1:0] we_q;
+  logic [LoanRowW-1:0] row_q        [Pairs];
 
-  assign pending = cap_slot_q - sched_slot_q;
-  assign candidates = 2'(pending) + 2'(capture);
-  assign second_slot = sched_slot_q + 1'b1;
-  assign read_group = rd_slot_q[0];
-  assign land_next    = land_count_q - LandCountW'(pop)
-                      + (due_q ? (land_two ? LandCountW'(2) : LandCountW'(1)) : '0);
-  assign read_go      = fetch_q && range_pass_i && !flush_i && !read_q
-                      && (rd_slot_q != sched_slot_q) && (land_next <= LandCountW'(LandDepth - 2));
-  assign write_first  = fetch_q && !flush_i && (candidates != '0)
-                      && !(read_go && (read_group == sched_slot_q[0]));
-  assign write_second = write_first && (candidates == 2'd2);
+  // The words in flight are the ones after land_q, so a dropped word and the
+  // read behind it are replaced by a new read of the dropped word.
+  assign drop    = word_valid_o && !word_ready_i;
+  assign land    = word_valid_o && word_ready_i;
+  assign rd_word = land_q + PtrW'(land) + PtrW'(read_q && !drop);
+  assign rd_pair = rd_word[PairW-1:0];
+  assign read_go = fetch_q && range_pass_i && !flush_i && (rd_word != front_q);
+
+  assign want    = held_q | staged;
+  assign cap_row = cap_q[WordW-1:PairW];
+  assign cap_row_next = cap_row + 1'b1;
+  assign cap_row_last = cap_row - 1'b1;
 
   always_comb begin
-    for (int group = 0; group < Groups; group++) begin
-      req_d[group] = 1'b0;
-      we_d[group]  = 1'b0;
-      row_d[group] = rd_slot_q[SlotW-1:1];
-      if (write_first && (sched_slot_q[0] == 1'(group))) begin
-        req_d[group] = 1'b1;
-        we_d[group]  = 1'b1;
-        row_d[group] = sched_slot_q[SlotW-1:1];
-      end else if (write_second && (second_slot[0] == 1'(group))) begin
-        req_d[group] = 1'b1;
-        we_d[group]  = 1'b1;
-        row_d[group] = second_slot[SlotW-1:1];
-      end else if (read_go && (read_group == 1'(group))) begin
-        req_d[group] = 1'b1;
+    for (int pair = 0; pair < Pairs; pair++) begin
+      meet[pair]   = read_go && (rd_pair == PairW'(pair));
+      write[pair]  = want[pair] && !meet[pair];
+      held_d[pair] = want[pair] && meet[pair];
+      req_d[pair]  = want[pair] || meet[pair];
+      we_d[pair]   = write[pair];
+      row_d[pair]  = rd_word[WordW-1:PairW];
+      // A staged word is one of the two words before the capture pointer or
+      // of the two from it
+      if (write[pair] && staged[pair]) begin
+        row_d[pair] = (PairW'(pair) < cap_pair) ? cap_row_next : cap_row;
+      end else if (write[pair]) begin
+        row_d[pair] = (PairW'(pair) > cap_pair) ? cap_row_last : cap_row;
       end
+    end
+  end
+
+  // Words from the oldest one held back onwards are not readable yet
+  always_comb begin
+    front_d = cap_q + PtrW'(capture) + PtrW'(capture && capture_two);
+    if (held_d[cap_pair]) begin
+      front_d = cap_q;
+    end else if (held_d != '0) begin
+      front_d = cap_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_q        <= '0;
-      we_q         <= '0;
-      read_q       <= 1'b0;
-      due_q        <= 1'b0;
-      cap_slot_q   <= '0;
-      sched_slot_q <= '0;
-      rd_slot_q    <= '0;
+      req_q   <= '0;
+      we_q    <= '0;
+      held_q  <= '0;
+      read_q  <= 1'b0;
+      due_q   <= 1'b0;
+      cap_q   <= '0;
+      front_q <= '0;
+      land_q  <= '0;
     end else if (flush_i || start_i) begin
-      req_q        <= '0;
-      we_q         <= '0;
-      read_q       <= 1'b0;
-      due_q        <= 1'b0;
-      cap_slot_q   <= '0;
-      sched_slot_q <= '0;
-      rd_slot_q    <= '0;
+      req_q   <= '0;
+      we_q    <= '0;
+      held_q  <= '0;
+      read_q  <= 1'b0;
+      due_q   <= 1'b0;
+      cap_q   <= '0;
+      front_q <= '0;
+      land_q  <= '0;
     end else begin
-      req_q        <= req_d;
-      we_q         <= we_d;
-      read_q       <= read_go;
-      due_q        <= read_q;
-      cap_slot_q   <= cap_slot_q + PtrW'(capture);
-      sched_slot_q <= sched_slot_q + PtrW'(write_first) + PtrW'(write_second);
-      rd_slot_q    <= rd_slot_q + PtrW'(read_go);
+      req_q   <= req_d;
+      we_q    <= we_d;
+      held_q  <= held_d;
+      read_q  <= read_go;
+      due_q   <= read_q && !drop;
+      cap_q   <= cap_q + PtrW'(capture) + PtrW'(capture && capture_two);
+      front_q <= front_d;
+      land_q  <= land_q + PtrW'(land);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int group = 0; group < Groups; group++) begin
-      row_q[group] <= row_d[group];
+    for (int pair = 0; pair < Pairs; pair++) begin
+      row_q[pair] <= row_d[pair];
     end
-    if (read_go) begin
-      read_group_q <= read_group;
-    end
-    due_group_q <= read_group_q;
   end
 
   for (genvar bank = 0; bank < CmBanks; bank++) begin : gen_bank
-    localparam int unsigned Group = bank / 4;
-    localparam int unsigned Lane = bank % 4;
-    assign bank_req_o[bank].req   = req_q[Group];
-    assign bank_req_o[bank].we    = we_q[Group];
-    assign bank_req_o[bank].addr  = row_q[Group];
-    assign bank_req_o[bank].wdata = beat_q[Group][Lane*LoanWordW+:LoanWordW];
+    localparam int unsigned Pair = bank / 2;
+    localparam int unsigned Half = bank % 2;
+    assign bank_req_o[bank].req   = req_q[Pair];
+    assign bank_req_o[bank].we    = we_q[Pair];
+    assign bank_req_o[bank].addr  = row_q[Pair];
+    assign bank_req_o[bank].wdata = stage_q[Pair][Half*LoanWordW+:LoanWordW];
   end
 
   // ===========================================================================
-  // Landing buffer
+  // Landing
   // ===========================================================================
 
-  // Four words cover the three cycles from a read decision to its data, so
-  // one word a cycle leaves the queue while reads go every other cycle.
+  // The word at the bank outputs is always the one at land_q
 
-  logic [            CmMuW-1:0] land_q     [LandDepth];
-  logic [$clog2(LandDepth)-1:0] land_wr_q;
-  logic [$clog2(LandDepth)-1:0] land_rd_q;
-  logic [        LoanWordW-1:0] due_data   [        4];
-  logic [            CmMuW-1:0] land_word0;
-  logic [            CmMuW-1:0] land_word1;
-  logic                         land_push;
+  logic [PairW-1:0] land_pair;
 
-  for (genvar lane = 0; lane < 4; lane++) begin : gen_due
-    assign due_data[lane] = bank_rdata_i[due_group_q*4+lane];
-  end
+  assign land_pair = land_q[PairW-1:0];
+  assign word_valid_o = due_q;
+  assign word_o = {bank_rdata_i[2*land_pair+1][LoanWordW-2:0], bank_rdata_i[2*land_pair]};
 
-  assign land_word0 = {due_data[1][LoanWordW-2:0], due_data[0]};
-  assign land_word1 = {due_data[3][LoanWordW-2:0], due_data[2]};
-  assign land_two   = !due_data[1][LoanWordW-1];
-  assign land_push  = due_q && !flush_i;
-  assign pop        = word_valid_o && word_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      land_count_q <= '0;
-      land_wr_q    <= '0;
-      land_rd_q    <= '0;
-    end else if (flush_i || start_i) begin
-      land_count_q <= '0;
-      land_wr_q    <= '0;
-      land_rd_q    <= '0;
-    end else begin
-      land_count_q <= land_next;
-      if (land_push) begin
-        land_wr_q <= land_wr_q + (land_two ? 2'd2 : 2'd1);
-      end
-      if (pop) begin
-        land_rd_q <= land_rd_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (land_push) begin
-      land_q[land_wr_q] <= land_word0;
-      if (land_two) begin
-        land_q[land_wr_q+1'b1] <= land_word1;
-      end
-    end
-  end
-
-  assign word_valid_o = (land_count_q != '0);
-  assign word_o = land_q[land_rd_q];
-
-  assign busy_o = cmd_pending_q || (used_q != '0) || (cap_slot_q != rd_slot_q) || (req_q != '0)
-                || due_q || (land_count_q != '0);
+  assign busy_o = cmd_pending_q || (used_q != '0) || (held_q != '0) || (req_q != '0) || read_q
+                || due_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  logic [PtrW-1:0] held_slots;
-  assign held_slots = cap_slot_q - rd_slot_q;
+  logic [PtrW-1:0] held_words;
+  assign held_words = cap_q - land_q;
 
   logic unused_signals;
-  assign unused_signals = ^{held_slots, pending[PtrW-1:2], second_slot[PtrW-1], rd_data_i.last,
-                            rd_data_i.err, rd_data_i.mask[3], rd_data_i.mask[1:0],
-                            rd_rsv_i.elems[0]};
+  assign unused_signals = ^{rd_data_i.last, rd_data_i.err, rd_data_i.mask[3], rd_data_i.mask[1:0],
+                            rd_rsv_i.elems[0], bank_rdata_i[2*land_pair+1][LoanWordW-1]};
 
   `EU_ASSERT_KNOWN(rsv_valid_known, rd_rsv_valid_i)
   `EU_ASSERT_KNOWN(data_valid_known, rd_data_valid_i)
@@ -340,23 +301,24 @@ module eu_cm_queue
              rd_cmd_valid_o && !rd_cmd_ready_i && !flush_i |=> flush_i || (rd_cmd_valid_o && $stable
              (rd_cmd_o)))
   `EU_ASSERT(rsv_even, rd_rsv_valid_i |-> !rd_rsv_i.elems[0] && (rd_rsv_i.elems != '0))
-  `EU_ASSERT(rsv_in_row, rd_rsv_valid_i && fetch_q |-> RangeCntW'(rsv_words) <= rsv_left_q)
   `EU_ASSERT(credit_bound, 32'(used_q) <= QueueWords)
   `EU_ASSERT(data_when_fetching, rd_data_valid_i |-> fetch_q || flush_i)
   `EU_ASSERT(beat_mask, rd_data_valid_i |-> rd_data_i.mask inside {4'b0011, 4'b1111})
-  `EU_ASSERT(capture_into_free_buffer, capture |-> pending < PtrW'(2))
-  `EU_ASSERT(queue_within_credits, 32'(held_slots) * 2 <= 32'(used_q))
-  `EU_ASSERT(read_written_slot, read_go |-> (sched_slot_q - rd_slot_q) != '0)
-  `EU_ASSERT(read_spacing, read_q |-> !read_go)
-  `EU_ASSERT(write_waits_one_cycle, !flush_i && pending == PtrW'(2) |-> write_first && write_second)
-  `EU_ASSERT(second_write_free, write_second |-> !(read_go && (read_group == second_slot[0])))
-  `EU_ASSERT(land_bound, 32'(land_count_q) <= LandDepth)
+  `EU_ASSERT(stage_free, (staged & held_q) == '0)
+  `EU_ASSERT(queue_within_credits, 32'(held_words) <= 32'(used_q))
+  `EU_ASSERT(read_behind_front, read_go |-> 32'(PtrW'(front_q - rd_word)) <= 32'(held_words))
+  `EU_ASSERT(front_behind_capture, 32'(PtrW'(cap_q - front_q)) <= 2)
+  `EU_ASSERT(reads_change_pair, read_go && read_q |-> rd_pair != $past(rd_pair))
+  `EU_ASSERT(held_once, (held_q & ~write) == '0)
+  `EU_ASSERT(one_held, $onehot0(held_d))
+  `EU_ASSERT(land_when_flowing, word_valid_o |-> range_pass_i && fetch_q)
   `EU_ASSERT(requests_in_range_pass, (req_q != '0) |-> range_pass_i)
   `EU_COVER(queue_full, rd_rsv_valid_i && fetch_q && !rd_rsv_ready_o)
   `EU_COVER(queue_empty, fetch_q && range_pass_i && word_ready_i && !word_valid_o)
-  `EU_COVER(write_deferred, (candidates != '0) && fetch_q && !flush_i && !write_first)
-  `EU_COVER(two_writes, write_second)
-  `EU_COVER(half_slot, land_push && !land_two)
+  `EU_COVER(write_held, held_d != '0)
+  `EU_COVER(two_writes_and_read, $countones(write) == 2 && read_go)
+  `EU_COVER(half_beat, capture && !capture_two)
+  `EU_COVER(word_dropped, drop && read_q)
 
 `ifndef SYNTHESIS
 
@@ -365,35 +327,38 @@ module eu_cm_queue
   // ===========================================================================
 
   // Words received from the read engine and words handed on are counted over
-  // the pass. Neither may run ahead of the reservations or of each other.
+  // the pass. Neither may run ahead of the reservations or of each other, and
+  // no reservation may run past the end of its row.
 
   longint unsigned words_reserved;
   longint unsigned words_received;
-  longint unsigned words_popped;
   longint unsigned words_landed;
+  int unsigned     row_left;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       words_reserved <= 0;
       words_received <= 0;
-      words_popped   <= 0;
       words_landed   <= 0;
+      row_left       <= 0;
     end else if (flush_i || start_i) begin
       words_reserved <= 0;
       words_received <= 0;
-      words_popped   <= 0;
       words_landed   <= 0;
+      row_left       <= int'(row_words_i);
     end else begin
-      if (rsv_fire) words_reserved <= words_reserved + longint'(rsv_words);
-      if (capture) words_received <= words_received + (rd_data_i.mask[2] ? 2 : 1);
-      if (land_push) words_landed <= words_landed + (land_two ? 2 : 1);
-      if (pop) words_popped <= words_popped + 1;
+      if (rsv_fire) begin
+        words_reserved <= words_reserved + longint'(rsv_words);
+        assert (int'(rsv_words) <= row_left)
+        else $error("%m: reservation of %0d words with %0d left in the row", rsv_words, row_left);
+        row_left <= (int'(rsv_words) == row_left) ? int'(row_words_i) : row_left - int'(rsv_words);
+      end
+      if (capture) words_received <= words_received + (capture_two ? 2 : 1);
+      if (land) words_landed <= words_landed + 1;
       assert (words_received <= words_reserved)
       else $error("%m: %0d words received for %0d reserved", words_received, words_reserved);
       assert (words_landed <= words_received)
-      else $error("%m: %0d words read from the banks, %0d received", words_landed, words_received);
-      assert (words_popped <= words_landed)
-      else $error("%m: %0d words handed on, %0d read", words_popped, words_landed);
+      else $error("%m: %0d words handed on, %0d received", words_landed, words_received);
     end
   end
 

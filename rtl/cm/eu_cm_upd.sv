@@ -33,14 +33,18 @@ module eu_cm_upd
   localparam int unsigned ShiftW = 6;
   localparam int unsigned ProdW = 2 * MantW;
   localparam int unsigned WideW = CmMuW;
-  localparam int unsigned XShiftW = 6;  // 0 to 32
-  localparam int unsigned PShiftW = 5;  // 0 to 21
-  localparam int signed DBias = 58;
+  localparam int unsigned UpZeros = 20;  // d is at most 31 + 47 - 58
+  localparam int unsigned UpW = ProdW + UpZeros;
+  localparam int unsigned UpBias = 58 + UpZeros;
+  localparam int unsigned ScaleShiftW = 6;  // 0 to 52
+  localparam int unsigned ProdLeadW = 5;
+  localparam int unsigned RoundW = 8;
 
-  logic advance2;
-  logic advance3;
-  logic valid2_q;
-  logic valid3_q;
+  logic       advance2;
+  logic       advance3;
+  logic [2:0] wlog2_less;
+  logic       valid2_q;
+  logic       valid3_q;
 
   assign advance3     = !valid3_q || entry_take_i;
   assign advance2     = !valid2_q || advance3;
@@ -102,37 +106,30 @@ module eu_cm_upd
   // Stage 3: product and alignment
   // ===========================================================================
 
-  // d = E + sh - 58 aligns prod against x. x is shifted up by -d (capped at
-  // 32, past which any x > 0 wins) or prod by d.
+  // prod * 2^d with d = E + sh - 58 is formed as (prod * 2^20) >> s, where
+  // s = 78 - E - sh lies from 0 to 78. Every s from 52 up leaves 0.
 
-  logic signed [        7:0] align;
-  logic        [  ProdW-1:0] prod;
-  logic        [XShiftW-1:0] x_shift;
-  logic        [PShiftW-1:0] prod_shift;
-  logic        [  NormW-1:0] low_mask;
-  logic                      round_up;
+  logic [      ProdW-1:0] prod;
+  logic [  ScaleShiftW:0] scale_shift_full;
+  logic [ScaleShiftW-1:0] scale_shift;
+  logic [     RoundW-1:0] round_mask;
+  logic                   round_up;
 
-  assign prod  = ProdW'(scale_i.mant) * ProdW'(mant2_q);
-  assign align = 8'(scale_i.expo) + 8'(shift2_q) - 8'(DBias);
+  assign prod = ProdW'(scale_i.mant) * ProdW'(mant2_q);
+  assign scale_shift_full = (ScaleShiftW + 1)'(UpBias) - (ScaleShiftW + 1)'(scale_i.expo)
+                          - (ScaleShiftW + 1)'(shift2_q);
+  assign scale_shift = (scale_shift_full > (ScaleShiftW + 1)'(UpW)) ? ScaleShiftW'(UpW)
+                                                                   : ScaleShiftW'(scale_shift_full);
 
-  always_comb begin
-    x_shift    = '0;
-    prod_shift = '0;
-    if (align < 0) begin
-      x_shift = (align < -8'sd32) ? XShiftW'(32) : XShiftW'(-align);
-    end else begin
-      prod_shift = PShiftW'(align);
-    end
-  end
+  // W is 1 to 8, so only the low byte of m can round
+  assign wlog2_less = 3'(wlog2_i - 1'b1);
+  assign round_mask = ~(RoundW'('1) << 1 << wlog2_less);
+  assign round_up = (mu2_q[RoundW-1:0] & round_mask) != '0;
 
-  assign low_mask = (NormW'(1) << wlog2_i) - 1'b1;
-  assign round_up = ({1'b0, mu2_q} & low_mask) != '0;
-
-  logic [  ProdW-1:0] prod3_q;
-  logic [XShiftW-1:0] x_shift3_q;
-  logic [PShiftW-1:0] prod_shift3_q;
-  logic [  WideW-1:0] mu3_q;
-  logic               round_up3_q;
+  logic [      ProdW-1:0] prod3_q;
+  logic [ScaleShiftW-1:0] scale_shift3_q;
+  logic [      WideW-1:0] mu3_q;
+  logic                   round_up3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,11 +143,10 @@ module eu_cm_upd
 
   always_ff @(posedge clk_i) begin
     if (advance3 && valid2_q) begin
-      prod3_q       <= prod;
-      x_shift3_q    <= x_shift;
-      prod_shift3_q <= prod_shift;
-      mu3_q         <= mu2_q;
-      round_up3_q   <= round_up;
+      prod3_q        <= prod;
+      scale_shift3_q <= scale_shift;
+      mu3_q          <= mu2_q;
+      round_up3_q    <= round_up;
     end
   end
 
@@ -160,25 +156,46 @@ module eu_cm_upd
   // Cell: decision and new estimate
   // ===========================================================================
 
+  // The cell passes when x > T, with T = floor(prod * 2^d) held at 2^31 - 1
+  // when it is larger, which no x exceeds. T is that large exactly when the
+  // leading one of prod lies at 31 - d or above.
+
+  logic [   PowerW-1:0] prod_scaled;
+  logic [ProdLeadW-1:0] prod_lead;
+  logic                 over;
+  logic [   PowerW-1:0] threshold;
+
+  assign prod_scaled = PowerW'({prod3_q, UpZeros'(0)} >> scale_shift3_q);
+
+  always_comb begin
+    prod_lead = '0;
+    for (int bit_index = 0; bit_index < ProdW; bit_index++) begin
+      if (prod3_q[bit_index]) begin
+        prod_lead = ProdLeadW'(bit_index);
+      end
+    end
+  end
+
+  assign over = ScaleShiftW'(prod_lead) >= ScaleShiftW'(PowerW - UpZeros) + scale_shift3_q;
+  assign threshold = over ? '1 : prod_scaled;
+  assign flag_o = (power_i > threshold);
+
   // m' = m - ceil(m / 2^W) + x * 2^(32-W), which is m + floor((x * 2^32 - m)
   // / 2^W) because x * 2^32 is a multiple of 2^W. The three terms and the
   // carry-in of the negation go to one adder.
 
   logic [WideW-1:0] power_up;
-  logic [WideW-1:0] power_cmp;
-  logic [WideW-1:0] prod_cmp;
   logic [NormW-1:0] mu_scaled;
+  logic [NormW-1:0] power_scaled;
   logic [NormW-1:0] update;
 
-  assign power_up = {power_i, CmFracW'(0)};
-  assign power_cmp = WideW'(power_i) << x_shift3_q;
-  assign prod_cmp = WideW'(prod3_q) << prod_shift3_q;
-  assign flag_o = (power_cmp > prod_cmp);
-  assign mu_scaled = {1'b0, mu3_q} >> wlog2_i;
-  assign update = {1'b0, mu3_q} + ~mu_scaled + NormW'(power_up >> wlog2_i) + NormW'(!round_up3_q);
-  assign mu_o = init_i ? power_up : update[WideW-1:0];
+  assign power_up     = {power_i, CmFracW'(0)};
+  assign mu_scaled    = NormW'(mu3_q >> 1) >> wlog2_less;
+  assign power_scaled = NormW'(power_up >> 1) >> wlog2_less;
+  assign update       = {1'b0, mu3_q} + ~mu_scaled + power_scaled + NormW'(!round_up3_q);
+  assign mu_o         = init_i ? power_up : update[WideW-1:0];
 
-  assign busy_o = valid2_q || valid3_q;
+  assign busy_o       = valid2_q || valid3_q;
 
   // ===========================================================================
   // Assertions
@@ -190,6 +207,7 @@ module eu_cm_upd
   `EU_ASSERT(take_has_entry, entry_take_i |-> valid3_q)
   `EU_ASSERT(wlog2_range, valid3_q && !init_i |-> 32'(wlog2_i) inside {[CmWlog2Min : CmWlog2Max]})
   `EU_ASSERT(update_fits, entry_take_i && !init_i |-> !update[NormW-1])
+  `EU_ASSERT(scale_shift_range, valid2_q |-> 32'(scale_i.expo) + 32'(shift2_q) <= UpBias)
   `EU_ASSERT(mantissa_normalized, valid2_q && (shift2_q != '0) |-> mant2_q[MantW-1])
 
 endmodule
