@@ -291,7 +291,7 @@ module eu_cm_queue
   assign held_words = cap_q - land_q;
 
   logic unused_signals;
-  assign unused_signals = ^{rd_data_i.last, rd_data_i.err, rd_data_i.mask[3], rd_data_i.mask[1:0],
+  assign unused_signals = ^{held_words, rd_data_i.last, rd_data_i.err, rd_data_i.mask[3], rd_data_i.mask[1:0],
                             rd_rsv_i.elems[0], bank_rdata_i[2*land_pair+1][LoanWordW-1]};
 
   `EU_ASSERT_KNOWN(rsv_valid_known, rd_rsv_valid_i)
