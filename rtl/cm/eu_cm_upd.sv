@@ -5,8 +5,11 @@
 `include "eu_assert.svh"
 
 // The map word is prepared before its cell arrives: the normalized mantissa,
-// the product M*mt with its alignment, and the part of m' that does not
-// depend on x. The cell then needs one shift-and-compare and one add.
+// the product M*mt with its alignment, and the rounding of m / 2^W. The cell
+// then needs the threshold from the product, one compare and one add.
+//
+// A word is offered only in the cycle it leaves its bank, and one that is
+// not taken is read again.
 
 module eu_cm_upd
   import eu_pkg::*;
