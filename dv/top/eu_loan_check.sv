@@ -54,6 +54,8 @@ module eu_loan_check
   // that cycle already counts. A job start clears them as well, because the
   // rule holds per job even if a loan were to outlast one.
   for (genvar bank = 0; bank < LoanBanks; bank++) begin : gen_lent
+    localparam string Owner = borrower(bank);
+
     bank_bits_t written_q;
     bank_bits_t written;
     bank_req_t  request;
@@ -82,9 +84,7 @@ module eu_loan_check
       $error(
           "%m: loan_read_written, bank %0d (%s) word %0d read before it was written, cycle %0d of the loan",
           bank,
-          borrower(
-              bank
-          ),
+          Owner,
           request.addr,
           loan_cycle_q
       );
@@ -93,13 +93,11 @@ module eu_loan_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) !loan_i |-> !request.req)
     else
       $error(
-          "%m: loan_outside, bank %0d (%s) requested outside the loan, %s word %0d",
+          "%m: loan_outside, bank %0d (%s) requested outside the loan, word %0d, write %0b",
           bank,
-          borrower(
-              bank
-          ),
-          request.we ? "write" : "read",
-          request.addr
+          Owner,
+          request.addr,
+          request.we
       );
   end
 
