@@ -143,7 +143,7 @@ ANG_PERF_RUNS := ang_perf ang_perf_fixed ang_perf_wide
 
 $(addprefix top_,$(filter-out ang_perf,$(ANG_PERF_RUNS))): top_%: $(VERIF_OBJ)/Vtb_top
 	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
-	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)
 
 ang_perf: $(addprefix top_,$(ANG_PERF_RUNS))
 	@grep -h '^ANG PERF' $(addprefix $(BUILD)/top_,$(addsuffix /test.log,$(ANG_PERF_RUNS)))
