@@ -57,10 +57,9 @@ module eu_fft
   localparam logic [DepthW-1:0] FillMax = '1;
 
   typedef struct packed {
-    cplx_t               x0;
-    cplx_t               x1;
-    logic [HalfBinW-1:0] k;
-    logic                last;
+    cplx_t x0;
+    cplx_t x1;
+    logic  last;
   } out_pair_t;
 
   // ===========================================================================
@@ -73,25 +72,30 @@ module eu_fft
   // with bubbles until the last line is out.
 
   logic               in_valid_q;
+  logic               in_valid_d;
   cplx_t              in_s0_q;
   cplx_t              in_s1_q;
   logic  [ TimeW-1:0] in_time_q;
   logic               end_seen_q;
+  logic               end_seen_d;
   logic               in_fire;
+  logic               in_fire_q;
   logic               in_end;
   logic               draining;
   logic               en;
   logic               skid_ready;
   logic  [DepthW-1:0] fill_q;
+  logic  [DepthW-1:0] fill_d;
   logic  [DepthW-1:0] drain_q;
+  logic  [DepthW-1:0] drain_d;
   logic  [ TimeW-1:0] time_q;
+  logic  [ TimeW-1:0] time_d;
   logic  [DepthW-1:0] out_depth;
   logic  [ TimeW-1:0] half_mask;
   logic               pass_end;
 
   assign in_ready_o = !flush_i && !end_seen_q && (!in_valid_q || skid_ready);
   assign in_fire    = in_valid_i && in_ready_o;
-  assign in_fire_o  = in_fire;
   assign in_end     = in_i.last && in_i.tag.last_job;
   assign draining   = end_seen_q && !in_valid_q;
   assign en         = skid_ready && (in_valid_q || draining) && !flush_i;
@@ -107,6 +111,37 @@ module eu_fft
     end
   end
 
+  always_comb begin
+    in_valid_d = in_valid_q;
+    end_seen_d = end_seen_q;
+    fill_d     = fill_q;
+    drain_d    = drain_q;
+    time_d     = time_q;
+    if (flush_i || pass_end) begin
+      in_valid_d = 1'b0;
+      end_seen_d = 1'b0;
+      fill_d     = '0;
+      drain_d    = '0;
+      time_d     = '0;
+    end else begin
+      if (in_fire) begin
+        in_valid_d = 1'b1;
+      end else if (en) begin
+        in_valid_d = 1'b0;
+      end
+      if (in_fire && in_end) begin
+        end_seen_d = 1'b1;
+      end
+      if (en) begin
+        fill_d = (fill_q == FillMax) ? fill_q : fill_q + 1'b1;
+        time_d = time_q + 1'b1;
+      end
+      if (en && draining) begin
+        drain_d = drain_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
@@ -114,30 +149,20 @@ module eu_fft
       fill_q     <= '0;
       drain_q    <= '0;
       time_q     <= '0;
-    end else if (flush_i || pass_end) begin
-      in_valid_q <= 1'b0;
-      end_seen_q <= 1'b0;
-      fill_q     <= '0;
-      drain_q    <= '0;
-      time_q     <= '0;
+      in_fire_q  <= 1'b0;
     end else begin
-      if (in_fire) begin
-        in_valid_q <= 1'b1;
-      end else if (en) begin
-        in_valid_q <= 1'b0;
-      end
-      if (in_fire && in_end) begin
-        end_seen_q <= 1'b1;
-      end
-      if (en) begin
-        fill_q <= (fill_q == FillMax) ? fill_q : fill_q + 1'b1;
-        time_q <= time_q + 1'b1;
-      end
-      if (en && draining) begin
-        drain_q <= drain_q + 1'b1;
-      end
+      in_valid_q <= in_valid_d;
+      end_seen_q <= end_seen_d;
+      fill_q     <= fill_d;
+      drain_q    <= drain_d;
+      time_q     <= time_d;
+      in_fire_q  <= in_fire;
     end
   end
+
+  // Registered, so in_fire_o trails the handshake by one cycle. eu_job only
+  // counts the pulses.
+  assign in_fire_o = in_fire_q;
 
   always_ff @(posedge clk_i) begin
     if (in_fire) begin
@@ -157,12 +182,16 @@ module eu_fft
   // Window
   // ===========================================================================
 
-  cplx_t                stage_in0   [ FftStages];
-  cplx_t                stage_in1   [ FftStages];
-  cplx_t                stage_out0  [ FftStages];
-  cplx_t                stage_out1  [ FftStages];
-  logic  [LaneSatW-1:0] sat_flags   [SatSources];
-  logic                 window_busy;
+  cplx_t                  stage_in0        [ FftStages];
+  cplx_t                  stage_in1        [ FftStages];
+  cplx_t                  stage_out0       [ FftStages];
+  cplx_t                  stage_out1       [ FftStages];
+  logic    [LaneSatW-1:0] sat_flags        [SatSources];
+  logic                   window_busy;
+  logic                   window_cmd_valid;
+  rd_cmd_t                window_cmd;
+  logic                   win_cmd_valid_q;
+  rd_cmd_t                win_cmd_q;
 
   eu_fft_window u_window (
       .clk_i       (clk_i),
@@ -172,9 +201,9 @@ module eu_fft
       .flush_i     (flush_i),
       .win_start_i (win_start_i),
       .win_done_o  (win_done_o),
-      .cmd_valid_o (win_cmd_valid_o),
-      .cmd_ready_i (win_cmd_ready_i),
-      .cmd_o       (win_cmd_o),
+      .cmd_valid_o (window_cmd_valid),
+      .cmd_ready_i (!win_cmd_valid_q),
+      .cmd_o       (window_cmd),
       .rsv_valid_i (win_rsv_valid_i),
       .rsv_ready_o (win_rsv_ready_o),
       .rsv_i       (win_rsv_i),
@@ -189,6 +218,28 @@ module eu_fft
       .sat_o       (sat_flags[0]),
       .busy_o      (window_busy)
   );
+
+  // Window command register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_cmd_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      win_cmd_valid_q <= 1'b0;
+    end else if (window_cmd_valid && !win_cmd_valid_q) begin
+      win_cmd_valid_q <= 1'b1;
+    end else if (win_cmd_ready_i) begin
+      win_cmd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (window_cmd_valid && !win_cmd_valid_q) begin
+      win_cmd_q <= window_cmd;
+    end
+  end
+
+  assign win_cmd_valid_o = win_cmd_valid_q;
+  assign win_cmd_o       = win_cmd_q;
 
   // ===========================================================================
   // Stages
@@ -313,7 +364,10 @@ module eu_fft
   logic      [TimeW-1:0] tap_k;
   logic                  tap_valid;
   logic                  skid_valid;
+  logic                  skid_accept;
   out_pair_t             skid_pair;
+  logic      [TimeW-1:0] head_k_q;
+  logic      [TimeW-1:0] head_k_d;
   logic                  dcw_room;
   logic                  out_fire;
 
@@ -328,10 +382,10 @@ module eu_fft
     end
   end
 
-  assign tap_k     = (time_q - TimeW'(out_depth)) & half_mask;
-  assign tap.k     = tap_k;
-  assign tap.last  = (tap_k == half_mask);
-  assign tap_valid = at_depth(fill_q, drain_q, out_depth);
+  assign tap_k       = (time_q - TimeW'(out_depth)) & half_mask;
+  assign tap.last    = (tap_k == half_mask);
+  assign tap_valid   = at_depth(fill_q, drain_q, out_depth);
+  assign skid_accept = en && tap_valid;
 
   eu_skid #(
       .Width($bits(out_pair_t))
@@ -339,7 +393,7 @@ module eu_fft
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (en && tap_valid),
+      .in_valid_i (skid_accept),
       .in_ready_o (skid_ready),
       .in_data_i  (tap),
       .out_valid_o(skid_valid),
@@ -347,11 +401,33 @@ module eu_fft
       .out_data_o (skid_pair)
   );
 
+  // Pairs leave in bin order, so the bin of the head pair is a counter. The
+  // writer decides its room from it a cycle ahead.
+  always_comb begin
+    head_k_d = out_fire ? (head_k_q + 1'b1) & half_mask : head_k_q;
+    if (flush_i) begin
+      head_k_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_k_q <= '0;
+    end else begin
+      head_k_q <= head_k_d;
+    end
+  end
+
   // Line tags wait here while their pairs are in the pipeline
+  logic                               tag_push;
+  logic                               tag_pop;
   logic                               tag_ready;
   logic                               tag_valid;
   line_tag_t                          tag_head;
   logic      [$clog2(TagSlots+1)-1:0] tag_count;
+
+  assign tag_push = in_fire && (in_i.t == '0);
+  assign tag_pop  = out_fire && skid_pair.last;
 
   eu_fifo #(
       .Width($bits(line_tag_t)),
@@ -360,11 +436,11 @@ module eu_fft
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (in_fire && (in_i.t == '0)),
+      .in_valid_i (tag_push),
       .in_ready_o (tag_ready),
       .in_data_i  (in_i.tag),
       .out_valid_o(tag_valid),
-      .out_ready_i(out_fire && skid_pair.last),
+      .out_ready_i(tag_pop),
       .out_data_o (tag_head),
       .count_o    (tag_count)
   );
@@ -373,7 +449,7 @@ module eu_fft
   assign out_fire    = out_valid_o && out_ready_i;
   assign out_o.x0    = skid_pair.x0;
   assign out_o.x1    = skid_pair.x1;
-  assign out_o.k     = skid_pair.k;
+  assign out_o.k     = head_k_q;
   assign out_o.tag   = tag_head;
   assign out_o.last  = skid_pair.last;
 
@@ -382,6 +458,7 @@ module eu_fft
   // ===========================================================================
 
   logic dcw_busy;
+  logic dcw_busy_next;
 
   eu_fft_dcw u_dcw (
       .clk_i            (clk_i),
@@ -393,12 +470,12 @@ module eu_fft
       .dc_chan_stride_i (cfg_i.dc_chan_stride),
       .job_start_i      (job_start_i),
       .flush_i          (flush_i),
-      .offer_k_i        (skid_pair.k),
+      .next_k_i         (head_k_d),
       .room_o           (dcw_room),
       .take_i           (out_fire),
       .x0_i             (skid_pair.x0),
       .x1_i             (skid_pair.x1),
-      .k_i              (skid_pair.k),
+      .k_i              (head_k_q),
       .tag_i            (tag_head),
       .cmd_valid_o      (dc_cmd_valid_o),
       .cmd_ready_i      (dc_cmd_ready_i),
@@ -407,38 +484,87 @@ module eu_fft
       .beat_ready_i     (dc_beat_ready_i),
       .beat_o           (dc_beat_o),
       .ack_valid_i      (dc_ack_valid_i),
-      .busy_o           (dcw_busy)
+      .busy_o           (dcw_busy),
+      .busy_next_o      (dcw_busy_next)
   );
 
   // Write errors reach the job controller from the write engine
   logic unused_ack_err;
   assign unused_ack_err = dc_ack_err_i;
 
-  assign busy_o = in_valid_q || end_seen_q || (fill_q != '0) || skid_valid || tag_valid ||
-                  sat_pending || window_busy || dcw_busy;
+  // ===========================================================================
+  // Busy
+  // ===========================================================================
+
+  // busy_o is registered from the next state of every term, so it is high in
+  // exactly the cycles in which eu_fft holds work or an uncounted saturation.
+  // The window load ends on the table beat that eu_rd marks last, which the
+  // window checks against its own beat count.
+
+  logic busy_now;
+  logic busy_d;
+  logic busy_q;
+  logic window_end;
+  logic skid_next;
+  logic tags_next;
+  logic sat_next;
+
+  assign window_end = win_data_valid_i && win_data_i.last && win_rsv_ready_o;
+  assign skid_next  = skid_accept || !skid_ready || (skid_valid && !out_fire);
+  assign tags_next  = tag_push || (tag_count > 1) || (tag_valid && !tag_pop);
+
+  always_comb begin
+    sat_next = (sat_sum != '0);
+    for (int source = 0; source < SatSources; source++) begin
+      sat_next |= (source_sat[source] != '0);
+    end
+  end
+
+  assign busy_now = in_valid_q || end_seen_q || (fill_q != '0) || skid_valid || tag_valid ||
+                    sat_pending || window_busy || dcw_busy;
+
+  assign busy_d = in_valid_d || end_seen_d || (fill_d != '0) ||
+                  (!flush_i && (skid_next || tags_next)) || (!job_start_i && sat_next) ||
+                  (!flush_i && (win_start_i || window_busy) && !window_end) || dcw_busy_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= busy_d;
+    end
+  end
+
+  assign busy_o = busy_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  logic unused_count;
-  assign unused_count = ^{tag_count, tag_ready};
+  // read only by the assertions below
+  logic unused_checked;
+  assign unused_checked = ^{tag_ready, busy_now};
 
   logic unused_cfg;
   assign unused_cfg = ^cfg_i;
 
   `EU_ASSERT_STABLE_HS(out_stable, out_valid_o, out_ready_i || flush_i, out_o)
   `EU_ASSERT_STABLE_HS(in_stable, in_valid_i, in_ready_o || flush_i, in_i)
+  `EU_ASSERT_STABLE_HS(win_cmd_stable, win_cmd_valid_o, win_cmd_ready_i || flush_i, win_cmd_o)
   `EU_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `EU_ASSERT_KNOWN(out_ready_known, out_ready_i)
   `EU_ASSERT(in_time_in_order, in_valid_q |-> in_time_q == (time_q & half_mask))
   `EU_ASSERT(in_time_in_line, in_valid_i |-> (TimeW'(in_i.t) & ~half_mask) == '0)
   `EU_ASSERT(in_last_at_end, in_valid_i |-> in_i.last == (TimeW'(in_i.t) == half_mask))
-  `EU_ASSERT(tag_slot_free, in_fire && (in_i.t == '0) |-> tag_ready)
+  `EU_ASSERT(tag_slot_free, tag_push |-> tag_ready)
   `EU_ASSERT(out_has_tag, skid_valid |-> tag_valid)
+  `EU_ASSERT(head_bin_in_order,
+             skid_accept |-> tap_k == ((head_k_q + TimeW'(skid_valid)) & half_mask))
   `EU_ASSERT(drain_bounded, drain_q < out_depth)
   `EU_ASSERT(sat_count_grows, !job_start_i |=> sat_count_q >= $past(sat_count_q))
   `EU_ASSERT(no_input_while_loading, in_valid_i |-> !window_busy)
+  `EU_ASSERT(win_cmd_while_loading, win_cmd_valid_q |-> window_busy)
+  `EU_ASSERT(busy_exact, busy_o == busy_now)
   `EU_ASSERT(size_known, in_valid_i |-> 32'(cfg_i.fft_log2) inside {[FftLog2Min : FftLog2Max]})
   `EU_ASSERT_KNOWN(out_known, out_valid_o ? out_o : '0)
 

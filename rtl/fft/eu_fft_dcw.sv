@@ -18,7 +18,7 @@ module eu_fft_dcw
     input logic                flush_i,
 
     // FFT output pairs
-    input  logic      [HalfBinW-1:0] offer_k_i,
+    input  logic      [HalfBinW-1:0] next_k_i,
     output logic                     room_o,
     input  logic                     take_i,
     input  cplx_t                    x0_i,
@@ -35,7 +35,8 @@ module eu_fft_dcw
     output wr_beat_t beat_o,
     input  logic     ack_valid_i,
 
-    output logic busy_o
+    output logic busy_o,
+    output logic busy_next_o
 );
 
   // The buffer RAM holds two regions of RegionBeats beats, one for the bins
@@ -47,6 +48,8 @@ module eu_fft_dcw
   localparam int unsigned CountW = RegionW + 1;
   localparam int unsigned BufferAddrW = RegionW + 1;
   localparam int unsigned LineSlots = 4;
+  localparam int unsigned LinesCountW = $clog2(LineSlots + 1);
+  localparam logic [LinesCountW-1:0] LinesFull = LinesCountW'(LineSlots);
   localparam int unsigned OutstandW = 7;
   localparam int unsigned ProductW = RangeW;
   localparam logic [3:0] ProductSteps = 4'(ProductW + 1);
@@ -55,11 +58,13 @@ module eu_fft_dcw
   localparam int unsigned HalfByteW = FftLog2Max + 2;
 
   logic [ WrBeatsW-1:0] half_beats;
+  logic [ WrBeatsW-1:0] half_beats_q;
   logic [HalfByteW-1:0] half_bytes_q;
 
   assign half_beats = WrBeatsW'(1) << (fft_log2_i - 3);
 
   always_ff @(posedge clk_i) begin
+    half_beats_q <= half_beats;
     half_bytes_q <= HalfByteW'(2) << fft_log2_i;
   end
 
@@ -156,12 +161,13 @@ module eu_fft_dcw
     end
   end
 
-  // Lines with beats in the buffer
-  logic                           lines_ready;
-  logic                           lines_valid;
-  logic [           AxiAddrW-1:0] lines_head;
-  logic                           lines_pop;
-  logic [$clog2(LineSlots+1)-1:0] lines_count;
+  // Lines with beats in the buffer and no command loaded yet
+  logic                   lines_ready;
+  logic                   lines_valid;
+  logic [   AxiAddrW-1:0] lines_head;
+  logic                   lines_pop;
+  logic [LinesCountW-1:0] lines_count;
+  logic [LinesCountW-1:0] lines_count_d;
 
   eu_fifo #(
       .Width(AxiAddrW),
@@ -179,6 +185,13 @@ module eu_fft_dcw
       .count_o    (lines_count)
   );
 
+  always_comb begin
+    lines_count_d = lines_count + LinesCountW'(line_start) - LinesCountW'(lines_pop);
+    if (flush_i) begin
+      lines_count_d = '0;
+    end
+  end
+
   // ===========================================================================
   // Beat assembly
   // ===========================================================================
@@ -192,14 +205,30 @@ module eu_fft_dcw
   logic                    upper_pending_q;
   logic                    lower_write;
   logic  [     CountW-1:0] count_q         [          2];
+  logic  [     CountW-1:0] count_d         [          2];
   logic  [    RegionW-1:0] write_ptr_q     [          2];
   logic  [   AxiDataW-1:0] write_data;
   logic  [BufferAddrW-1:0] write_addr;
+  logic                    room_q;
+
+  // The lower region is read ahead of the upper one, so it cannot fill first.
+  function automatic logic room_for(input logic [HalfBinW-1:0] k,
+                                    input logic [CountW-1:0] upper_count, input logic line_free);
+    return ((k[1:0] != LastLane) || (upper_count < RegionFull)) && ((k != '0) || line_free);
+  endfunction
 
   assign lower_write = take_i && (k_i[1:0] == LastLane);
-  // The lower region is read ahead of the upper one, so it cannot fill first.
-  assign room_o      = ((offer_k_i[1:0] != LastLane) || (count_q[1] < RegionFull)) &&
-                       ((offer_k_i != '0) || lines_ready);
+
+  // Room is decided a cycle ahead for the next pair, so room_o is a flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b1;
+    end else begin
+      room_q <= room_for(next_k_i, count_d[1], lines_count_d != LinesFull);
+    end
+  end
+
+  assign room_o = room_q;
 
   always_ff @(posedge clk_i) begin
     if (take_i) begin
@@ -228,9 +257,12 @@ module eu_fft_dcw
   logic                read;
   logic [AxiDataW-1:0] read_data;
   logic                held_q;
+  logic                held_d;
+  logic                held_last_q;
+  logic                beat_valid_q;
   logic                beat_fire;
 
-  assign beat_fire = beat_valid_o && beat_ready_i;
+  assign beat_fire = beat_valid_q && beat_ready_i;
   assign read      = (count_q[read_half_q] != '0) && (!held_q || beat_fire) && !flush_i;
 
   eu_ram_1r1w #(
@@ -245,6 +277,19 @@ module eu_fft_dcw
       .raddr_i({read_half_q, read_ptr_q[read_half_q]}),
       .rdata_o(read_data)
   );
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      count_d[half] = count_q[half]
+                    + CountW'((half == 0) ? lower_write : upper_pending_q)
+                    - CountW'(read && (read_half_q == 1'(half)));
+    end
+    held_d = read || (held_q && !beat_fire);
+    if (flush_i) begin
+      count_d = '{default: '0};
+      held_d  = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,17 +310,13 @@ module eu_fft_dcw
       held_q          <= 1'b0;
     end else begin
       upper_pending_q <= lower_write;
+      count_q         <= count_d;
+      held_q          <= held_d;
       if (lower_write) begin
         write_ptr_q[0] <= write_ptr_q[0] + 1'b1;
       end
       if (upper_pending_q) begin
         write_ptr_q[1] <= write_ptr_q[1] + 1'b1;
-      end
-
-      for (int half = 0; half < 2; half++) begin
-        count_q[half] <= count_q[half]
-                       + CountW'((half == 0) ? lower_write : upper_pending_q)
-                       - CountW'(read && (read_half_q == 1'(half)));
       end
 
       if (read) begin
@@ -287,12 +328,13 @@ module eu_fft_dcw
           read_beats_q <= read_beats_q + 1'b1;
         end
       end
+    end
+  end
 
-      if (read) begin
-        held_q <= 1'b1;
-      end else if (beat_fire) begin
-        held_q <= 1'b0;
-      end
+  // The last flag of a half travels with its beat
+  always_ff @(posedge clk_i) begin
+    if (read) begin
+      held_last_q <= (read_beats_q == half_beats - 1'b1);
     end
   end
 
@@ -300,58 +342,87 @@ module eu_fft_dcw
   // Commands and beats
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    SendLowerCmd,
-    SendLowerBeats,
-    SendUpperCmd,
-    SendUpperBeats
-  } send_state_e;
+  // The command and beat outputs come from flops. A command is loaded when
+  // the beats of the one before have all been sent, so a command never waits
+  // on eu_wr behind beats it does not own. A line leaves u_lines with its
+  // lower command, and the upper address is added up for the next one.
 
-  send_state_e                 send_q;
-  logic        [ WrBeatsW-1:0] send_beats_q;
-  logic                        sending;
-  logic                        cmd_fire;
-  logic        [OutstandW-1:0] outstanding_q;
+  logic                 cmd_valid_q;
+  logic                 cmd_valid_d;
+  logic [ AxiAddrW-1:0] cmd_addr_q;
+  logic [ AxiAddrW-1:0] upper_addr_q;
+  logic                 upper_next_q;
+  logic                 upper_next_d;
+  logic                 open_q;
+  logic                 open_d;
+  logic                 cmd_load;
+  logic                 cmd_fire;
+  logic                 half_sent;
+  logic [OutstandW-1:0] outstanding_q;
+  logic [OutstandW-1:0] outstanding_d;
 
-  assign sending = (send_q == SendLowerBeats) || (send_q == SendUpperBeats);
-  assign cmd_valid_o = ((send_q == SendLowerCmd) && lines_valid) || (send_q == SendUpperCmd);
-  assign cmd_fire = cmd_valid_o && cmd_ready_i;
-  assign cmd_o.addr = (send_q == SendUpperCmd) ? lines_head + AxiAddrW'(half_bytes_q) : lines_head;
-  assign cmd_o.beats = half_beats;
-  assign beat_valid_o = sending && held_q;
-  assign beat_o.data = read_data;
-  assign beat_o.strb = '1;
-  assign beat_o.last = (send_beats_q == half_beats - 1'b1);
-  assign lines_pop = beat_fire && beat_o.last && (send_q == SendUpperBeats);
+  assign cmd_fire  = cmd_valid_q && cmd_ready_i;
+  assign half_sent = beat_fire && held_last_q;
+  assign cmd_load  = (upper_next_q || lines_valid) && (!open_q || half_sent) && !flush_i;
+  assign lines_pop = cmd_load && !upper_next_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      send_q        <= SendLowerCmd;
-      send_beats_q  <= '0;
-      outstanding_q <= '0;
-    end else if (flush_i) begin
-      send_q        <= SendLowerCmd;
-      send_beats_q  <= '0;
-      outstanding_q <= '0;
-    end else begin
-      if (cmd_fire) begin
-        send_q <= (send_q == SendLowerCmd) ? SendLowerBeats : SendUpperBeats;
-      end
-      if (beat_fire) begin
-        if (beat_o.last) begin
-          send_beats_q <= '0;
-          send_q       <= (send_q == SendLowerBeats) ? SendUpperCmd : SendLowerCmd;
-        end else begin
-          send_beats_q <= send_beats_q + 1'b1;
-        end
-      end
-      outstanding_q <= outstanding_q + OutstandW'(cmd_fire) - OutstandW'(ack_valid_i);
+  always_comb begin
+    cmd_valid_d   = cmd_load || (cmd_valid_q && !cmd_fire);
+    open_d        = cmd_load || (open_q && !half_sent);
+    upper_next_d  = cmd_load ? !upper_next_q : upper_next_q;
+    outstanding_d = outstanding_q + OutstandW'(cmd_fire) - OutstandW'(ack_valid_i);
+    if (flush_i) begin
+      cmd_valid_d   = 1'b0;
+      open_d        = 1'b0;
+      upper_next_d  = 1'b0;
+      outstanding_d = '0;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q   <= 1'b0;
+      open_q        <= 1'b0;
+      upper_next_q  <= 1'b0;
+      outstanding_q <= '0;
+      beat_valid_q  <= 1'b0;
+    end else begin
+      cmd_valid_q   <= cmd_valid_d;
+      open_q        <= open_d;
+      upper_next_q  <= upper_next_d;
+      outstanding_q <= outstanding_d;
+      beat_valid_q  <= held_d && open_d && !cmd_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_load) begin
+      cmd_addr_q <= upper_next_q ? upper_addr_q : lines_head;
+    end
+    if (lines_pop) begin
+      upper_addr_q <= lines_head + AxiAddrW'(half_bytes_q);
+    end
+  end
+
+  assign cmd_valid_o = cmd_valid_q;
+  assign cmd_o.addr = cmd_addr_q;
+  assign cmd_o.beats = half_beats_q;
+  assign beat_valid_o = beat_valid_q;
+  assign beat_o.data = read_data;
+  assign beat_o.strb = '1;
+  assign beat_o.last = held_last_q;
+
+  // ===========================================================================
+  // Busy
+  // ===========================================================================
+
+  // busy_next_o is busy_o of the next cycle, for the registered busy of eu_fft
   assign busy_o = (count_q[0] != '0) || (count_q[1] != '0) || upper_pending_q || held_q ||
-                  lines_valid || (send_q != SendLowerCmd) ||
-                  (outstanding_q != '0);
+                  lines_valid || cmd_valid_q || upper_next_q || open_q || (outstanding_q != '0);
+
+  assign busy_next_o = (count_d[0] != '0) || (count_d[1] != '0) || (lower_write && !flush_i) ||
+                       held_d || (lines_count_d != '0) || cmd_valid_d || upper_next_d || open_d ||
+                       (outstanding_d != '0);
 
   // ===========================================================================
   // Assertions
@@ -359,19 +430,27 @@ module eu_fft_dcw
 
   logic unused_tag;
   assign unused_tag = ^{tag_i.range_bin, tag_i.chan, tag_i.last_chan, tag_i.last_bin,
-                        tag_i.last_job, lines_count};
+                        tag_i.last_job};
+
+  // read only by the assertions below
+  logic unused_checked;
+  assign unused_checked = lines_ready;
 
   `EU_ASSERT_STABLE_HS(cmd_stable, cmd_valid_o, cmd_ready_i || flush_i, cmd_o)
   `EU_ASSERT_STABLE_HS(beat_stable, beat_valid_o, beat_ready_i || flush_i, beat_o)
   `EU_ASSERT(take_has_room, take_i |-> room_o)
+  `EU_ASSERT(room_exact, room_o == room_for(k_i, count_q[1], lines_ready))
   `EU_ASSERT(line_slot_free, line_start |-> lines_ready)
   `EU_ASSERT(first_line_base_ready, line_start && first_line_q |-> !product_busy_q)
   `EU_ASSERT(one_write_per_cycle, !(lower_write && upper_pending_q))
   `EU_ASSERT(lower_behind_upper, count_q[0] <= count_q[1] + CountW'(upper_pending_q))
   `EU_ASSERT(upper_region_bounded, count_q[1] <= RegionFull)
-  `EU_ASSERT(beat_in_order, beat_valid_o |-> send_beats_q < half_beats)
+  `EU_ASSERT(command_open, cmd_valid_o |-> open_q)
+  `EU_ASSERT(beat_after_command, beat_valid_o == (held_q && open_q && !cmd_valid_q))
+  `EU_ASSERT(half_sent_fired, half_sent |-> !cmd_valid_q)
   `EU_ASSERT(ack_expected, ack_valid_i && !flush_i |-> outstanding_q != '0)
   `EU_ASSERT(outstanding_bounded, outstanding_q != '1)
+  `EU_ASSERT(busy_next_exact, $past(rst_ni) |-> busy_o == $past(busy_next_o))
   `EU_ASSERT(region_size_known, take_i |-> 32'(fft_log2_i) inside {[FftLog2Min : FftLog2Max]})
 
 endmodule

@@ -334,8 +334,12 @@ module tb_fft;
     end
   end
 
+  // in_fire_o is registered, one cycle behind the handshake
+  logic in_handshake_q;
+
   always @(posedge clk) begin
-    if (rst_n && (in_fire != (in_valid && in_ready))) fail("in_fire_o differs from the handshake");
+    in_handshake_q <= rst_n && in_valid && in_ready;
+    if (rst_n && (in_fire != in_handshake_q)) fail("in_fire_o differs from the handshake");
   end
 
   // Input closed after the last pair of a pass
