@@ -215,8 +215,41 @@ The saturation count takes three pipeline steps: each source counts its
 flags, the sources are added, and the sum is accumulated.
 
 The Doppler-cube writer collects the bins below D/2 and the bins from D/2 as
-two streams of beats and writes each half-line as one command. The output
-register of its buffer RAM holds the beat being offered.
+two streams of beats and writes each half-line as one command. A line
+address waits in a FIFO of four entries until its lower command is loaded,
+and the upper address is added into a register at the same time. The next
+command is loaded into the command register in the cycle in which the last
+beat of the one before is taken, so the register costs no cycle between
+half-lines, and beats are offered only once their command has been taken.
+The output register of the buffer RAM holds the beat being offered, and the
+last flag of its half-line is stored beside it when the word is read.
+
+Every eu_fft output to another unit is driven from a register, as listed
+below, and only the readies (in_ready_o, win_rsv_ready_o) are combinational.
+The window command passes through a register of its own, which adds one
+cycle to the table load. The writer decides its room for the next output
+pair one cycle ahead, from a counter of the bin at the head of the output
+register, because pairs leave in bin order. busy_o is registered from the
+next state of every term, so it is high in exactly the cycles in which
+eu_fft holds a pair, a line tag, a window load, a Doppler-cube write or its
+response, or a saturation not yet in sat_count_o.
+
+=================  ==========================================================
+Output             Driven from
+=================  ==========================================================
+win_cmd_valid_o    Window command register
+win_cmd_o          Window command register
+win_done_o         Window load flop
+out_valid_o        Output register valid, ANDed with the writer's room flop
+out_o              Output register (pair, line tag, last) and bin counter
+dc_cmd_valid_o     Writer command register
+dc_cmd_o           Writer command register
+dc_beat_valid_o    Writer beat-valid flop
+dc_beat_o          Buffer RAM output register and last-flag flop
+in_fire_o          Handshake flop, one cycle after the input handshake
+sat_count_o        Saturation accumulator
+busy_o             Busy flop
+=================  ==========================================================
 
 3.3 Accumulation and Doppler CFAR
 ---------------------------------

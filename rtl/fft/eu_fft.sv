@@ -52,14 +52,16 @@ module eu_fft
 );
 
   localparam int unsigned TagSlots = 4;
+  localparam int unsigned TagCountW = $clog2(TagSlots + 1);
   localparam int unsigned SourceSatW = $clog2(LaneSatW + 1);
   localparam int unsigned SatSumW = $clog2(SatSources * LaneSatW + 1);
   localparam logic [DepthW-1:0] FillMax = '1;
 
   typedef struct packed {
-    cplx_t x0;
-    cplx_t x1;
-    logic  last;
+    cplx_t     x0;
+    cplx_t     x1;
+    line_tag_t tag;
+    logic      last;
   } out_pair_t;
 
   // ===========================================================================
@@ -360,16 +362,43 @@ module eu_fft
   // Output
   // ===========================================================================
 
-  out_pair_t             tap;
-  logic      [TimeW-1:0] tap_k;
-  logic                  tap_valid;
-  logic                  skid_valid;
-  logic                  skid_accept;
-  out_pair_t             skid_pair;
-  logic      [TimeW-1:0] head_k_q;
-  logic      [TimeW-1:0] head_k_d;
-  logic                  dcw_room;
-  logic                  out_fire;
+  out_pair_t                 tap;
+  logic      [    TimeW-1:0] tap_k;
+  logic                      tap_valid;
+  logic                      skid_valid;
+  logic                      skid_accept;
+  out_pair_t                 skid_pair;
+  logic      [    TimeW-1:0] head_k_q;
+  logic      [    TimeW-1:0] head_k_d;
+  logic                      dcw_room;
+  logic                      out_fire;
+  logic                      tag_push;
+  logic                      tag_pop;
+  logic                      tag_ready;
+  logic                      tag_valid;
+  line_tag_t                 tag_head;
+  logic      [TagCountW-1:0] tag_count;
+
+  // Line tags wait here while their pairs are in the pipeline, and travel
+  // with the pairs from the output register on
+  assign tag_push = in_fire && (in_i.t == '0);
+  assign tag_pop  = skid_accept && tap.last;
+
+  eu_fifo #(
+      .Width($bits(line_tag_t)),
+      .Depth(TagSlots)
+  ) u_tags (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (tag_push),
+      .in_ready_o (tag_ready),
+      .in_data_i  (in_i.tag),
+      .out_valid_o(tag_valid),
+      .out_ready_i(tag_pop),
+      .out_data_o (tag_head),
+      .count_o    (tag_count)
+  );
 
   always_comb begin
     tap.x0 = stage_out0[FftStages-1];
@@ -383,6 +412,7 @@ module eu_fft
   end
 
   assign tap_k       = (time_q - TimeW'(out_depth)) & half_mask;
+  assign tap.tag     = tag_head;
   assign tap.last    = (tap_k == half_mask);
   assign tap_valid   = at_depth(fill_q, drain_q, out_depth);
   assign skid_accept = en && tap_valid;
@@ -418,39 +448,12 @@ module eu_fft
     end
   end
 
-  // Line tags wait here while their pairs are in the pipeline
-  logic                               tag_push;
-  logic                               tag_pop;
-  logic                               tag_ready;
-  logic                               tag_valid;
-  line_tag_t                          tag_head;
-  logic      [$clog2(TagSlots+1)-1:0] tag_count;
-
-  assign tag_push = in_fire && (in_i.t == '0);
-  assign tag_pop  = out_fire && skid_pair.last;
-
-  eu_fifo #(
-      .Width($bits(line_tag_t)),
-      .Depth(TagSlots)
-  ) u_tags (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid_i (tag_push),
-      .in_ready_o (tag_ready),
-      .in_data_i  (in_i.tag),
-      .out_valid_o(tag_valid),
-      .out_ready_i(tag_pop),
-      .out_data_o (tag_head),
-      .count_o    (tag_count)
-  );
-
   assign out_valid_o = skid_valid && dcw_room;
   assign out_fire    = out_valid_o && out_ready_i;
   assign out_o.x0    = skid_pair.x0;
   assign out_o.x1    = skid_pair.x1;
   assign out_o.k     = head_k_q;
-  assign out_o.tag   = tag_head;
+  assign out_o.tag   = skid_pair.tag;
   assign out_o.last  = skid_pair.last;
 
   // ===========================================================================
@@ -476,7 +479,7 @@ module eu_fft
       .x0_i             (skid_pair.x0),
       .x1_i             (skid_pair.x1),
       .k_i              (head_k_q),
-      .tag_i            (tag_head),
+      .tag_i            (skid_pair.tag),
       .cmd_valid_o      (dc_cmd_valid_o),
       .cmd_ready_i      (dc_cmd_ready_i),
       .cmd_o            (dc_cmd_o),
@@ -557,7 +560,7 @@ module eu_fft
   `EU_ASSERT(in_time_in_line, in_valid_i |-> (TimeW'(in_i.t) & ~half_mask) == '0)
   `EU_ASSERT(in_last_at_end, in_valid_i |-> in_i.last == (TimeW'(in_i.t) == half_mask))
   `EU_ASSERT(tag_slot_free, tag_push |-> tag_ready)
-  `EU_ASSERT(out_has_tag, skid_valid |-> tag_valid)
+  `EU_ASSERT(pair_has_tag, skid_accept |-> tag_valid)
   `EU_ASSERT(head_bin_in_order,
              skid_accept |-> tap_k == ((head_k_q + TimeW'(skid_valid)) & half_mask))
   `EU_ASSERT(drain_bounded, drain_q < out_depth)
