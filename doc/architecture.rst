@@ -216,9 +216,8 @@ flags, the sources are added, and the sum is accumulated.
 
 The Doppler-cube writer collects the bins below D/2 and the bins from D/2 as
 two streams of beats and writes each half-line as one command. A line
-address waits in a FIFO of four entries until its lower command is loaded,
-and the upper address is added into a register at the same time. The next
-command is loaded into the command register in the cycle in which the last
+address waits in a FIFO of four entries until its upper command is loaded.
+The next command is loaded into the command register in the cycle in which the last
 beat of the one before is taken, so the register costs no cycle between
 half-lines, and beats are offered only once their command has been taken.
 The output register of the buffer RAM holds the beat being offered, and the

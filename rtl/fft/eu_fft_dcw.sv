@@ -332,8 +332,10 @@ module eu_fft_dcw
   end
 
   // The last flag of a half travels with its beat
-  always_ff @(posedge clk_i) begin
-    if (read) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_last_q <= 1'b0;
+    end else if (read) begin
       held_last_q <= (read_beats_q == half_beats - 1'b1);
     end
   end
@@ -345,12 +347,11 @@ module eu_fft_dcw
   // The command and beat outputs come from flops. A command is loaded when
   // the beats of the one before have all been sent, so a command never waits
   // on eu_wr behind beats it does not own. A line leaves u_lines with its
-  // lower command, and the upper address is added up for the next one.
+  // upper command.
 
   logic                 cmd_valid_q;
   logic                 cmd_valid_d;
   logic [ AxiAddrW-1:0] cmd_addr_q;
-  logic [ AxiAddrW-1:0] upper_addr_q;
   logic                 upper_next_q;
   logic                 upper_next_d;
   logic                 open_q;
@@ -363,8 +364,8 @@ module eu_fft_dcw
 
   assign cmd_fire  = cmd_valid_q && cmd_ready_i;
   assign half_sent = beat_fire && held_last_q;
-  assign cmd_load  = (upper_next_q || lines_valid) && (!open_q || half_sent) && !flush_i;
-  assign lines_pop = cmd_load && !upper_next_q;
+  assign cmd_load  = lines_valid && (!open_q || half_sent) && !flush_i;
+  assign lines_pop = cmd_load && upper_next_q;
 
   always_comb begin
     cmd_valid_d   = cmd_load || (cmd_valid_q && !cmd_fire);
@@ -397,10 +398,7 @@ module eu_fft_dcw
 
   always_ff @(posedge clk_i) begin
     if (cmd_load) begin
-      cmd_addr_q <= upper_next_q ? upper_addr_q : lines_head;
-    end
-    if (lines_pop) begin
-      upper_addr_q <= lines_head + AxiAddrW'(half_bytes_q);
+      cmd_addr_q <= upper_next_q ? lines_head + AxiAddrW'(half_bytes_q) : lines_head;
     end
   end
 
