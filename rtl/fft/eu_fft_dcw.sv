@@ -161,7 +161,7 @@ module eu_fft_dcw
     end
   end
 
-  // Lines with beats in the buffer and no command loaded yet
+  // Lines whose upper command is not loaded yet
   logic                   lines_ready;
   logic                   lines_valid;
   logic [   AxiAddrW-1:0] lines_head;
