@@ -488,7 +488,7 @@ module eu_ang_eng
   // unchanged.
   op_read_t             issue_q;
   op_data_t             data_q;
-  op_keep_t             tail_q       [1:Latency];
+  op_keep_t [Latency:1] tail_q;
   logic     [Latency:1] tail_valid_q;
   logic     [      1:0] read_en_q;
   op_tail_t             out_tail;
