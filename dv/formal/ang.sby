@@ -12,6 +12,11 @@
 #   pass and eu_rd is idle when the loan ends. flush_i and the other inputs
 #   are free.
 #   The twiddle ROM is the real one; bank read data is free.
+#
+# loan is proved by k-induction together with the helper lemma
+# ang_loan_idle of fv_ang.sv. abc pdr took from about a minute to past the
+# 20-minute limit on this task, while the lemma makes the property
+# inductive within 10 steps. The base case runs 10 cycles from reset.
 
 [tasks]
 loan
@@ -19,14 +24,16 @@ banks
 
 [options]
 mode prove
+loan: depth 10
 
 [engines]
-abc pdr
+loan: smtbmc bitwuzla
+banks: abc pdr
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I @RTL@/common --top fv_ang @RTL@/eu_pkg.sv @RTL@/common/eu_math_pkg.sv @RTL@/fft/eu_fft_pkg.sv @RTL@/fft/eu_fft_twiddle.sv @RTL@/ang/eu_ang_pkg.sv @RTL@/ang/eu_ang_in.sv @RTL@/ang/eu_ang_twiddle.sv @RTL@/ang/eu_ang_bfly.sv @RTL@/ang/eu_ang_pow.sv @RTL@/ang/eu_ang_lq.sv @RTL@/ang/eu_ang_eng.sv @RTL@/ang/eu_ang.sv @DV@/eu_ang_sva.sv @DV@/eu_ang_eng_sva.sv @DV@/fv_ang.sv
 prep -top fv_ang
-loan: chformal -assert -remove c:* c:*.ang_loan %d
+loan: chformal -assert -remove c:* c:*.ang_loan c:ang_loan_idle %u %d
 banks: chformal -assert -remove c:* c:*.eng_banks %d
 memory_map
 opt_clean

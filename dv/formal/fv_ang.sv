@@ -142,6 +142,20 @@ module fv_ang
     end
   end
 
+  // ===========================================================================
+  // Helper lemma
+  // ===========================================================================
+
+  // ang_loan_idle: once the loan has been low for a cycle, the unit is idle
+  // unless the angle pass starts. It is proved together with ang_loan and
+  // makes that property inductive. Alone, induction can start from an
+  // engine still busy after the loan, held there by res_ready_i.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      ang_loan_idle : assert (loan_q || !busy || start_i);
+    end
+  end
+
   logic unused;
   assign unused = ^{tbl_cmd_valid, tbl_cmd, tbl_rsv_ready, smp_ready, res_valid, res, bank_req,
                     sat_count};
