@@ -14,18 +14,28 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_NAMES))
 
 .PHONY: formal formal-faults $(FORMAL_TARGETS)
 
-# Run the proofs in parallel with make -j, then fail on any result that is
-# not PROVED or BOUNDED
+# Every proof runs under sby with a limit of FORMAL_LIMIT seconds
+FORMAL_LIMIT ?= 1200
+export FORMAL_LIMIT
+
+# Run the proofs in parallel with make -j, then list every result line with
+# its seconds and limit, and fail on any result that is not PROVED or
+# BOUNDED. A proof past half its limit is named, so that it is seen before
+# it fails.
 formal:
 	@rm -f $(addsuffix /result,$(addprefix $(BUILD)/formal/,$(FORMAL_NAMES)))
 	@$(MAKE) --no-print-directory -k $(FORMAL_TARGETS) || true
-	@status=0; passed=0; \
+	@status=0; passed=0; slow=""; \
+	echo "formal: results"; \
 	for name in $(FORMAL_NAMES); do \
 	  result=$(BUILD)/formal/$$name/result; \
-	  if [ ! -f $$result ]; then echo "ERROR    $$name    no result"; status=1; \
-	  elif grep -qE '^(PROVED|BOUNDED) ' $$result; then passed=$$((passed + 1)); \
-	  else status=1; fi; \
+	  if [ ! -f $$result ]; then echo "ERROR    $$name    no result"; status=1; continue; fi; \
+	  cat $$result; \
+	  if grep -qE '^(PROVED|BOUNDED) ' $$result; then passed=$$((passed + 1)); else status=1; fi; \
+	  seconds=$$(sed -n 's/.* \([0-9][0-9]*\) s of [0-9]* s$$/\1/p' $$result); \
+	  if [ -n "$$seconds" ] && [ $$((2 * seconds)) -gt $(FORMAL_LIMIT) ]; then slow="$$slow $$name"; fi; \
 	done; \
+	if [ -n "$$slow" ]; then echo "formal: past half the $(FORMAL_LIMIT)-s limit:$$slow"; fi; \
 	echo "formal: $$passed of $(words $(FORMAL_NAMES)) proofs passed"; \
 	exit $$status
 

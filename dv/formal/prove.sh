@@ -6,7 +6,8 @@
 # Usage: prove.sh NAME SBY TASK [RTL_ROOT]
 # @RTL@ in the sby file stands for the RTL folder (rtl/ unless RTL_ROOT is
 # given, as for a planted fault) and @DV@ for dv/formal. The line printed is
-# name, engine, PROVED (unbounded) or BOUNDED with its depth, and seconds.
+# name, engine, PROVED (unbounded) or BOUNDED with its depth, and the
+# seconds taken against the limit (FORMAL_LIMIT, 1200 s unless set).
 # Anything else, including an undecided or unparsed result, is a failure.
 
 set -u
@@ -17,6 +18,7 @@ task=$3
 root=$(pwd)
 rtl=$(realpath "${4:-rtl}")
 out=${BUILD:-build}/formal/$name
+limit=${FORMAL_LIMIT:-1200}
 
 for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla; do
   if ! command -v "$tool" >/dev/null; then
@@ -30,7 +32,8 @@ mkdir -p "$out"
 sed -e "s#@RTL@#$rtl#g" -e "s#@DV@#$root/dv/formal#g" "$sby_file" >"$out/proof.sby"
 
 start=$(date +%s)
-(cd "$out" && timeout 1200 sby -f proof.sby "$task" >sby.log 2>&1)
+(cd "$out" && timeout "$limit" sby -f proof.sby "$task" >sby.log 2>&1)
+rc=$?
 seconds=$(($(date +%s) - start))
 
 status=$(awk '{ print $1 }' "$out/proof_$task/status" 2>/dev/null)
@@ -44,8 +47,14 @@ depth=$(awk -v t="$task" '
   section == "[options]" {
     if ($1 == "depth") { print $2 } else if ($1 == t ":" && $2 == "depth") { print $3 }
   }' "$out/proof.sby" | tail -1)
-engine=$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned [A-Za-z]*$/\1/p' \
-  "$out/sby.log" | head -1)
+engine=$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned .*/\1/p' "$out/sby.log" | head -1)
+if [ -z "$engine" ]; then
+  engine=$(awk -v t="$task" '
+    /^\[/ { section = $0; next }
+    section == "[engines]" && NF > 0 {
+      if ($1 == t ":") { $1 = ""; print; exit } else if ($1 !~ /:$/) { print; exit }
+    }' "$out/proof.sby" | sed 's/^ *//')
+fi
 failed=$(sed -n 's/.*summary: *failed assertion \([^ ]*\).*/\1/p' "$out/sby.log" | head -3 |
   tr '\n' ' ')
 
@@ -55,10 +64,13 @@ case "$status:$mode" in
   FAIL:*) result=FAILED depth="$failed" ;;
   *) result=ERROR depth="status ${status:-none}, see $out/sby.log" ;;
 esac
+if [ "$rc" -eq 124 ]; then
+  result=ERROR depth="limit reached, see $out/sby.log"
+fi
 if [ "$result" = BOUNDED ] && [ "$depth" = "depth ?" ]; then
   result=ERROR depth="no depth in $sby_file"
 fi
 
-printf '%-8s %-14s %-16s %-22s %5d s\n' "$result" "$name" "${engine:-none}" "$depth" "$seconds" |
-  tee "$out/result"
+printf '%-8s %-14s %-16s %-22s %5d s of %d s\n' "$result" "$name" "${engine:-none}" "$depth" \
+  "$seconds" "$limit" | tee "$out/result"
 [ "$result" = PROVED ] || [ "$result" = BOUNDED ]
