@@ -70,6 +70,7 @@ module eu_nci_sva
   logic [ NciBanks-1:0] single;
   logic [ NciBanks-1:0] port_ok;
   logic [LoanBanks-1:0] lent_ok;
+  logic [LoanBanks-1:0] kept_ok;
 
   for (genvar bank = 0; bank < NciBanks; bank++) begin : gen_port
     localparam int unsigned Half = (bank >> 2) & 1;
@@ -105,11 +106,13 @@ module eu_nci_sva
                      && (!want.we || (port_i[bank].wdata == want.wdata));
 
     // A lent bank follows the borrower instead, and an idle port may carry
-    // any address and data
+    // any address and data. Outside the loan it is requested only by its
+    // own users.
     if (bank < LoanBanks) begin : gen_lent
       assign port_ok[bank] = loan_i || !single[bank] || acc_both || port_match;
       assign lent_ok[bank] = (port_i[bank].req == loan_req_i[bank].req)
                           && (!loan_req_i[bank].req || (port_i[bank] == loan_req_i[bank]));
+      assign kept_ok[bank] = (port_i[bank].req == (user != '0));
     end else begin : gen_own
       assign port_ok[bank] = !single[bank] || acc_both || port_match;
     end
@@ -123,7 +126,8 @@ module eu_nci_sva
   // Properties
   // ===========================================================================
 
-  // nci_loan: a lent bank has no own user and follows the borrower
+  // nci_loan: during the loan a lent bank has no own user and follows the
+  //   borrower, and outside it no borrower request reaches a lent bank
   // nci_banks: no bank has two users, every user's request is the one it
   //   chose in the cycle before, and every bank outside the loan carries the
   //   request of its user
@@ -137,7 +141,7 @@ module eu_nci_sva
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      nci_loan : assert (!loan_i || ((own_lent == '0) && (lent_ok == '1)));
+      nci_loan : assert (loan_i ? ((own_lent == '0) && (lent_ok == '1)) : (kept_ok == '1));
       nci_banks : assert ((single == '1) && chosen_ok && (port_ok == '1));
     end
   end
@@ -151,6 +155,10 @@ module eu_nci_sva
   nci_loan_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) loan_i |-> lent_ok == '1)
   else $error("%m: nci_loan_port, banks %h", ~lent_ok);
+
+  nci_loan_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !loan_i |-> kept_ok == '1)
+  else $error("%m: nci_loan_kept, banks %h requested outside the loan", ~kept_ok);
 
   nci_banks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) single == '1)
