@@ -17,25 +17,36 @@ module eu_ang_eng_sva
     parameter int unsigned WordW = 9,
     parameter int unsigned PairW = 3
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     flush_i,
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      flush_i,
     // operation formed this cycle
-    input logic                     op_read_i,
-    input logic                     op_bfly_i,
-    input logic      [   PairW-1:0] op_src_i,
-    input logic                     op_upper_odd_i,
-    input logic      [   WordW-1:0] read_p_i,
-    input logic      [   WordW-1:0] read_q_i,
+    input logic                      op_read_i,
+    input logic                      op_bfly_i,
+    input logic      [    PairW-1:0] op_src_i,
+    input logic                      op_upper_odd_i,
+    input logic      [    WordW-1:0] read_p_i,
+    input logic      [    WordW-1:0] read_q_i,
     // butterfly results one stage before the output
-    input logic                     next_valid_i,
-    input logic                     next_write0_i,
-    input logic                     next_write1_i,
-    input logic      [   PairW-1:0] next_dst_i,
-    input logic      [   WordW-1:0] next_word0_i,
-    input logic      [   WordW-1:0] next_word1_i,
+    input logic                      next_valid_i,
+    input logic                      next_write0_i,
+    input logic                      next_write1_i,
+    input logic      [    PairW-1:0] next_dst_i,
+    input logic      [    WordW-1:0] next_word0_i,
+    input logic      [    WordW-1:0] next_word1_i,
     // requests as driven
-    input bank_req_t [AngBanks-1:0] bank_req_i
+    input bank_req_t [ AngBanks-1:0] bank_req_i,
+    // sequencing counters
+    input logic                      fft_i,
+    input logic                      between_i,
+    input logic                      issuing_i,
+    input logic                      pipe_busy_i,
+    input logic      [          2:0] stage_i,
+    input logic      [          2:0] log2_i,
+    input logic      [  AngColW-2:0] col_i,
+    input logic      [  AngColW-2:0] last_col_i,
+    input logic      [AngElBinW-1:0] row_i,
+    input logic      [AngElBinW-1:0] rows_i
 );
 
   localparam int unsigned Pairs = 5;
@@ -126,6 +137,15 @@ module eu_ang_eng_sva
   assign write_split = write_split_q;
   assign pairs_known = pairs_known_q;
 
+  // Stage, butterfly and row counters stay within the transform, idle
+  // counters are zero, and nothing is in flight between the steps
+  logic counts_ok;
+
+  assign counts_ok = (fft_i ? (stage_i < log2_i) : (stage_i == '0))
+                  && (!between_i || (!issuing_i && !pipe_busy_i))
+                  && (issuing_i || ((col_i == '0) && (row_i == '0)))
+                  && (!(issuing_i && fft_i) || ((col_i <= last_col_i) && (row_i < rows_i)));
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -133,6 +153,7 @@ module eu_ang_eng_sva
   // eng_banks: both words of every butterfly read and write in different
   //   banks of the pair, every access on a pair, no bank twice a cycle,
   //   and the requests driven are those of the accesses
+  // eng_counts: the counters above, a lemma that makes eng_banks inductive
 
 `ifdef FORMAL
 
@@ -141,6 +162,7 @@ module eu_ang_eng_sva
       eng_banks :
       assert (read_split && write_split && pairs_known && (twice_q == '0) &&
               (requested == accessed_q));
+      eng_counts : assert (counts_ok);
     end
   end
 
@@ -161,6 +183,10 @@ module eu_ang_eng_sva
   eng_banks_driven :
   assert property (@(posedge clk_i) disable iff (!rst_ni) requested == accessed_q)
   else $error("%m: eng_banks_driven, requested %h for accesses %h", requested, accessed_q);
+
+  eng_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) counts_ok)
+  else $error("%m: eng_counts, stage %0d col %0d row %0d", stage_i, col_i, row_i);
 
 `endif
 
@@ -185,5 +211,15 @@ bind eu_ang_eng eu_ang_eng_sva #(
     .next_dst_i    (next_tail.dst),
     .next_word0_i  (next_tail.word0),
     .next_word1_i  (next_tail.word1),
-    .bank_req_i    (bank_req_o)
+    .bank_req_i    (bank_req_o),
+    .fft_i         ((state_q == StAz) || (state_q == StEl)),
+    .between_i     (state_q inside {StIdle, StLqP, StLqQ, StResult}),
+    .issuing_i     (issuing_q),
+    .pipe_busy_i   (pipe_busy),
+    .stage_i       (stage_q),
+    .log2_i        (run_log2),
+    .col_i         (col_q),
+    .last_col_i    (run_last_col),
+    .row_i         (row_q),
+    .rows_i        (run_rows)
 );
