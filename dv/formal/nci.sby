@@ -10,6 +10,9 @@
 #   start_i nor in_valid_i is raised. The borrower's requests are free.
 #   The RAMs are cut out, so their read data is free in every cycle.
 #
+# LoanBanks is 32, so every bank is lent and nci_loan checks each of them,
+# during the loan for no own user and outside it for no borrower request.
+#
 # banks is proved by k-induction, where abc pdr stalls. Its base case runs
 # 14 cycles from reset, which is enough to reach each planted fault of the
 # bank checks.
