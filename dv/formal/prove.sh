@@ -47,7 +47,13 @@ depth=$(awk -v t="$task" '
   section == "[options]" {
     if ($1 == "depth") { print $2 } else if ($1 == t ":" && $2 == "depth") { print $3 }
   }' "$out/proof.sby" | tail -1)
-engine=$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned .*/\1/p' "$out/sby.log" | head -1)
+# the engine that decided, else the first one named in the sby file
+case "$status" in
+  PASS) decided='[Pp][Aa][Ss][Ss]\( for [a-z]*\)*' ;;
+  FAIL) decided='FAIL\( for basecase\)*' ;;
+  *) decided='.*' ;;
+esac
+engine=$(sed -n "s/.*summary: engine_[0-9]* (\(.*\)) returned $decided\$/\1/p" "$out/sby.log" | head -1)
 if [ -z "$engine" ]; then
   engine=$(awk -v t="$task" '
     /^\[/ { section = $0; next }
@@ -55,7 +61,7 @@ if [ -z "$engine" ]; then
       if ($1 == t ":") { $1 = ""; print; exit } else if ($1 !~ /:$/) { print; exit }
     }' "$out/proof.sby" | sed 's/^ *//')
 fi
-failed=$(sed -n 's/.*summary: *failed assertion \([^ ]*\).*/\1/p' "$out/sby.log" | head -3 |
+failed=$(sed -n 's/.*summary: *failed assertion \([^ ]*\).*/\1/p' "$out/sby.log" | sort -u | head -3 |
   tr '\n' ' ')
 
 case "$status:$mode" in
