@@ -376,3 +376,47 @@ form, and found no fault there. The findings are listed below.
        specification.
      - Specification section 15.6 (host rules), top_cm_slices (frames run
        in that order)
+
+5. Clutter-map writer storage
+=============================
+
+The change that moves the map writer's beats into lent banks was reviewed in
+the same way, from the requirements and the plan alone, with the plan for
+Doppler ambiguity resolution. The two findings on the writer are listed
+below. The findings on ambiguity resolution join this table with that
+feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 32
+     - The writer's 1,024 beat flops with their load and read muxes are
+       about 500 µm² of eu_cm's 1,877 µm². The update, normalizer,
+       multiplier and pipeline need about 1,000 µm² before any storage, so
+       1,000 µm² for eu_cm and 1,500 µm² for the feature cannot be met by
+       moving the beats into banks alone.
+     - High
+     - The beats move into banks 26 to 31, and the landing, staging and
+       pipeline registers are cut. eu_cm's budget becomes 1,300 µm² and the
+       feature's 1,800 µm², taken from the headroom for later features. The
+       block limit is unchanged.
+     - make synth (eu_cm's own row and the feature's growth)
+   * - 33
+     - RANGE_START = 301 puts the first word of a row in the upper half of
+       the beat at 8·300. The lower half's bank word is never written in
+       the job but is read with the beat. The bus is safe because its
+       strobes are low, but a RAM word is read before it is written in the
+       job, and with ECC the read would report a false error.
+     - Low
+     - The writer stores only map words, so the empty half of a row-end or
+       odd-start beat has no bank word and is never read. Its strobes come
+       from the row's word count.
+     - tb_cm write_stall_odd with its read-before-write check, the
+       read-before-write assertion of eu_cm_wr, eu_loan_check in every
+       top-level test, top_cm_stall_rows
