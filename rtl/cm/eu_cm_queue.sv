@@ -82,9 +82,18 @@ module eu_cm_queue
   // Map read command
   // ===========================================================================
 
+  // The base is registered at start, so no add on cfg_i reaches the port
+  logic [AxiAddrW-1:3] rd_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      rd_addr_q <= in_addr_i[AxiAddrW-1:3];
+    end
+  end
+
   always_comb begin
     rd_cmd_o           = '0;
-    rd_cmd_o.addr      = in_addr_i;
+    rd_cmd_o.addr      = {rd_addr_q, 3'b000};
     rd_cmd_o.run_elems = RunElemW'({row_words_i, 1'b0});
     rd_cmd_o.runs1     = 10'(rows_i);
     rd_cmd_o.stride1   = row_stride_i;
@@ -291,7 +300,7 @@ module eu_cm_queue
   assign held_words = cap_q - land_q;
 
   logic unused_signals;
-  assign unused_signals = ^{held_words, rd_data_i.last, rd_data_i.err, rd_data_i.mask[3], rd_data_i.mask[1:0],
+  assign unused_signals = ^{held_words, in_addr_i[2:0], rd_data_i.last, rd_data_i.err, rd_data_i.mask[3], rd_data_i.mask[1:0],
                             rd_rsv_i.elems[0], bank_rdata_i[2*land_pair+1][LoanWordW-1]};
 
   `EU_ASSERT_KNOWN(rsv_valid_known, rd_rsv_valid_i)
