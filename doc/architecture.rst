@@ -479,11 +479,13 @@ writer has no room, which back-pressures eu_cfe as a full candidate FIFO
 does.
 
 eu_thr forms the release 1.0 combination as before and then applies
-CM_COMB to it and cmflag. The update needs a 64-bit subtract, a shift and an
-add, and the decision a leading-one search over 63 bits, a normalizing
-shift, a 16 x 16 multiply and a compare against a shifted product. These
-are spread over enough register stages that no stage holds more than a
-32-bit add or the multiply.
+CM_COMB to it and cmflag. The map word is prepared in two register stages
+(eu_cm_upd) before its cell arrives. The first finds the leading one of μ
+and keeps a 16-bit normalized mantissa with its shift, and the second holds
+the 16 x 16 product of the mantissa and M with the shift that aligns it.
+The cell then needs the threshold T, the product shifted to 31 bits and held
+at 2^31 - 1 when it is larger, one compare (x > T) and the update, one
+64-bit add of μ, the complement of μ >> W and x·2^(32-W).
 
 8.2 Prefetch
 ------------
@@ -493,18 +495,34 @@ Doppler pass and eu_ang for its channel table at the start of the range
 pass. eu_cm owns the client once the range pass has started and the table
 load is complete (rd_grant). It sends one command for the whole map: 2R
 elements per run from CM_IN_BASE + 8·RANGE_START, D runs at CM_ROW_STRIDE.
-It accepts a reservation only when the queue has room for the words of the
-burst, as eu_ct does with its slot credits, so read data is never refused.
-No command is sent with CM_INIT.
+The start address is registered when the job starts, so the command port
+is driven from flops. The queue accepts a reservation only when it has
+credits for the words of the burst, as eu_ct does with its slot credits, so
+read data is never refused. No command is sent with CM_INIT.
 
 The queue lives in accumulator banks 18 to 25 (BankCm, CmBanks), lent with
 the banks of eu_ang and eu_det. The eight banks of 256 x 32 bits hold 1,024
 map words. That covers 200 cycles of read latency at one word per cycle with
-room for a whole row in flight. A beat of
-two words is written and one word is read per cycle. Every bank request is
-driven from eu_cm's own registers, as the bank interface requires, so a
-lent bank returns its data in the cycle after the request, as for the other
-borrowers.
+room for a whole row in flight. The banks are used as four pairs, the low
+bank holding bits 31:0 of a word and the high bank bits 62:32. Word w of the
+queue lies in pair w mod 4 at row w div 4, with no gap at row ends, so the
+two words of a beat go to neighbouring pairs. Each pair has a 64-bit staging
+register that drives its bank write.
+
+A beat of two words is written and one word is read per cycle. The read
+wins its pair, and a staged word that meets it is written in the next cycle.
+Reads take consecutive words, so a word is held back at most once, and
+words from the oldest held one onwards are not readable yet. Every bank
+request is driven from eu_cm's own registers, as the bank interface
+requires, so a lent bank returns its data in the cycle after the request,
+as for the other borrowers.
+
+A word read from the banks enters the first stage of the update pipeline in
+the cycle its data is valid, so the queue has no landing register. When the
+pipeline cannot take it, the word is dropped with the read issued behind it,
+and it is read again from its bank. A word keeps its credit until the
+pipeline takes it, so its bank row is not rewritten while it may be read
+again.
 
 8.3 Map writer
 --------------
@@ -536,37 +554,49 @@ side's count of the row's words. Every bank word that the writer reads has
 been written earlier in the job, which a simulation-only shadow of the
 written words asserts.
 
-The writer decides the bank requests of the next cycle from its own
+The writer decides the bank requests of the next cycle into its own
 registers, with the rules below.
 
 =============  ==============================================================
 Request        Rule
 =============  ==============================================================
+Word write     The word that arrives, always in the next cycle
 Beat read      The oldest complete beat not yet read, once an output register
-               is free for it, counting the reads in flight, and none of its
-               words is still held
-Word write     The word that arrives, or the word held for its pair, unless
-               the beat read of the same cycle uses that pair
+               is free for it, counting the reads in flight, and only when
+               the arriving word goes to neither of its pairs
 =============  ==============================================================
 
-A word whose pair is being read waits in the data register of its pair.
-The slots of three reads in a row are consecutive runs of one or two, and
-no pair has a slot in all three, so a held word is written within two
-cycles. The next word for the same pair comes three slots later, so it
-never finds the register occupied. The writer asserts both bounds.
+A single 63-bit data register drives the write data of all three pairs,
+because no word waits. A read that meets the arriving word on one of its
+pairs waits, and the fill moves to the next pair with every word, so the
+read goes within two cycles, which the writer asserts. With one word a
+cycle the reads settle into every other cycle, the rate at which beats are
+completed. Every slot is written in the cycle after its word arrives, before
+any read of it.
 
 Bank data is valid in the cycle after the request and enters the output
 registers at the end of that cycle. The head register drives eu_wr's beat
-port, and the command comes from registers as well. Three output registers
-cover the three cycles from a read decision to its beat, so a command's
-beats go out at one per cycle. The writer's storage is listed below.
+port, and the command comes from registers as well. With two output
+registers and three cycles from a read decision to its beat, a command's
+beats go out at two in three cycles, above the fill's one beat in two.
+
+The command address is the only address register of the writer. At a row's
+end it steps by CM_ROW_STRIDE less the row's beats. The step is negative
+when a row of even length starts at an odd bin with CM_ROW_STRIDE = 8R,
+because neighbouring rows then share a beat.
+
+The storage of eu_cm is listed below.
 
 ==================  ==============  ======================================
 Store               Size            Contents
 ==================  ==============  ======================================
+Banks 18 to 25      1,024 words     Prefetch queue
+Staging             4 x 64 bits     Map words from eu_rd, one per pair
+Pipeline            2 x 63 bits     Copies of μ in stages 2 and 3
+Cell register       thr_in_t        Cell to eu_thr
 Banks 26 to 31      24 words        Words of the beats held
-Pair data           3 x 63 bits     Word being written or held
-Output registers    3 x 128 bits    Beats read, head beat to eu_wr
+Word data           63 bits         Word being written
+Output registers    2 x 128 bits    Beats read, head beat to eu_wr
 ==================  ==============  ======================================
 
 A map read or write error ends the job through the usual flush. eu_cm drops

@@ -50,7 +50,7 @@ module eu_cm_wr
   localparam int unsigned PairW = $clog2(Pairs);
   localparam int unsigned SlotRows = 8;  // 24 slots hold 2 * BufBeats + 1 words
   localparam int unsigned SlotRowW = $clog2(SlotRows);
-  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned HighW = CmMuW - LoanWordW;
 
@@ -156,9 +156,8 @@ module eu_cm_wr
   // ===========================================================================
 
   // A beat is read as soon as it is complete and a place in the output
-  // registers is free, counting the reads in flight. Three places cover the
-  // three cycles from a read decision to its beat, so beats leave at one a
-  // cycle.
+  // registers is free, counting the reads in flight. Two places let beats
+  // leave at two in three cycles, above the fill's one beat in two.
 
   logic [RangeCntW-1:0] read_left_q;
   logic                 read_high_q;
@@ -180,8 +179,6 @@ module eu_cm_wr
   logic [OutCountW+1:0] staged;
   logic                 read_clash;
   logic                 read_go;
-  logic [    Pairs-1:0] hold_q;
-  logic [ SlotRowW-1:0] hold_row_q   [Pairs];
 
   assign read_two = !read_high_q && (read_left_q != RangeCntW'(1));
   assign second_pair = (read_pair_q == PairW'(Pairs - 1)) ? '0 : read_pair_q + 1'b1;
@@ -196,9 +193,8 @@ module eu_cm_wr
     second_mask[second_pair] = read_two;
   end
 
-  // A word held back by an earlier read is not read before it is written
-  assign read_clash = (hold_q[read_pair_q] && (hold_row_q[read_pair_q] == read_row_q))
-                    || (read_two && hold_q[second_pair] && (hold_row_q[second_pair] == second_row));
+  // A read yields to a word arriving on one of its pairs
+  assign read_clash = ((first_mask | second_mask) & arrive) != '0;
   assign read_go = !flush_i && (32'(complete_q) > 32'(staged))
                  && (32'(staged) < OutDepth + 32'(beat_fire)) && !read_clash;
   assign read_use = read_go ? (first_mask | second_mask) : '0;
@@ -260,42 +256,34 @@ module eu_cm_wr
   // Bank schedule
   // ===========================================================================
 
-  // Reads go first. A word whose pair is being read waits in its pair's data
-  // register, at most two cycles, because no three reads in a row share a
-  // pair, and the next word for that pair comes three slots later.
+  // A word is written in the cycle after it arrives. The read that waits for
+  // it goes once the fill has moved to a third pair, at most two cycles later.
 
-  logic [   Pairs-1:0] write_go;
   logic [   Pairs-1:0] req_q;
   logic [   Pairs-1:0] we_q;
-  logic [SlotRowW-1:0] addr_q   [Pairs];
-  logic [   CmMuW-1:0] wdata_q  [Pairs];
-
-  assign write_go = (hold_q | arrive) & ~read_use;
+  logic [SlotRowW-1:0] addr_q  [Pairs];
+  logic [   CmMuW-1:0] wdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_q  <= '0;
-      we_q   <= '0;
-      hold_q <= '0;
+      req_q <= '0;
+      we_q  <= '0;
     end else if (flush_i || start_i) begin
-      req_q  <= '0;
-      we_q   <= '0;
-      hold_q <= '0;
+      req_q <= '0;
+      we_q  <= '0;
     end else begin
-      req_q  <= read_use | write_go;
-      we_q   <= write_go;
-      hold_q <= (hold_q | arrive) & read_use;
+      req_q <= read_use | arrive;
+      we_q  <= arrive;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (fill_fire) begin
+      wdata_q <= word_i;
+    end
     for (int pair = 0; pair < Pairs; pair++) begin
       if (arrive[pair]) begin
-        wdata_q[pair]    <= word_i;
-        hold_row_q[pair] <= fill_row_q;
-      end
-      if (write_go[pair]) begin
-        addr_q[pair] <= hold_q[pair] ? hold_row_q[pair] : fill_row_q;
+        addr_q[pair] <= fill_row_q;
       end else if (PairW'(pair) == read_pair_q) begin
         addr_q[pair] <= read_row_q;
       end else begin
@@ -310,9 +298,9 @@ module eu_cm_wr
     assign bank_req_o[bank].we   = we_q[Pair];
     assign bank_req_o[bank].addr = LoanRowW'(addr_q[Pair]);
     if (bank % 2 == 0) begin : gen_low
-      assign bank_req_o[bank].wdata = wdata_q[Pair][LoanWordW-1:0];
+      assign bank_req_o[bank].wdata = wdata_q[LoanWordW-1:0];
     end else begin : gen_high
-      assign bank_req_o[bank].wdata = {1'b0, wdata_q[Pair][CmMuW-1:LoanWordW]};
+      assign bank_req_o[bank].wdata = {1'b0, wdata_q[CmMuW-1:LoanWordW]};
     end
   end
 
@@ -380,7 +368,8 @@ module eu_cm_wr
   // the map writes short of eu_wr's 32 outstanding bursts at long write
   // latencies. With eight beats held, the fill goes on while a command waits.
 
-  logic [AxiAddrW-1:4] row_base_q;
+  localparam int unsigned StepW = StrideW - 3;
+
   logic [AxiAddrW-1:4] cmd_addr_q;
   logic [RowBeatW-1:0] cmd_left_q;
   logic [  DopplerW:0] cmd_rows_q;
@@ -389,7 +378,7 @@ module eu_cm_wr
   logic [  CountW-1:0] cmd_beats_q;
   logic [  CountW-1:0] owed_q;
   logic [RowBeatW-1:0] row_beats;
-  logic [AxiAddrW-1:4] next_row;
+  logic [   StepW-1:0] cmd_step;
   logic [  CountW-1:0] eligible;
   logic [  CountW-1:0] page_room;
   logic [  CountW-1:0] row_room;
@@ -398,7 +387,11 @@ module eu_cm_wr
   logic                form_row_end;
 
   assign row_beats = RowBeatW'((RowBeatW'(row_addr_i[3]) + row_words_i + 1'b1) >> 1);
-  assign next_row = row_base_q + (AxiAddrW - 4)'(row_stride_i[StrideW-1:4]);
+  // The step past a row's last command may be negative, because rows that
+  // start at an odd bin can share a beat address when the stride is 8 * R.
+  assign cmd_step = cmd_row_end_q ? StepW'(row_stride_i[StrideW-1:4]) - StepW'(row_beats)
+                                    + StepW'(cmd_beats_q)
+                                  : StepW'(cmd_beats_q);
   assign eligible = complete_q - owed_q - (cmd_valid_q ? cmd_beats_q : '0);
   assign page_room = (cmd_addr_q[11:6] == 6'h3F) ? CountW'(CmdBeats) - CountW'(cmd_addr_q[5:4])
                                                  : CountW'(CmdBeats);
@@ -442,15 +435,9 @@ module eu_cm_wr
   // The command address moves on when the command is taken
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      row_base_q <= row_addr_i[AxiAddrW-1:4];
       cmd_addr_q <= row_addr_i[AxiAddrW-1:4];
     end else if (cmd_fire) begin
-      if (cmd_row_end_q) begin
-        row_base_q <= next_row;
-        cmd_addr_q <= next_row;
-      end else begin
-        cmd_addr_q <= cmd_addr_q + (AxiAddrW - 4)'(cmd_beats_q);
-      end
+      cmd_addr_q <= cmd_addr_q + {{(AxiAddrW - 4 - StepW) {cmd_step[StepW-1]}}, cmd_step};
     end
     if (form) begin
       cmd_beats_q   <= form_beats;
@@ -544,10 +531,9 @@ module eu_cm_wr
   `EU_ASSERT(owed_staged, wr_beat_valid_o |-> 32'(owed_q) <= 32'(complete_q))
   `EU_ASSERT(beat_has_strobes, wr_beat_valid_o |-> wr_beat_o.strb != '0)
   `EU_ASSERT(fill_ahead_of_commands, fill_rows_q <= cmd_rows_q)
-  `EU_ASSERT(one_bank_use, (arrive & hold_q) == '0 || flush_i)
-  `EU_ASSERT(hold_two_cycles, !flush_i && $past(hold_q[0]) && hold_q[0] |-> write_go[0])
-  `EU_ASSERT(hold_two_cycles_1, !flush_i && $past(hold_q[1]) && hold_q[1] |-> write_go[1])
-  `EU_ASSERT(hold_two_cycles_2, !flush_i && $past(hold_q[2]) && hold_q[2] |-> write_go[2])
+  `EU_ASSERT(one_bank_use, (arrive & read_use) == '0)
+  `EU_ASSERT(yield_two_cycles, !flush_i && !start_i && $past(read_clash)
+                               && read_clash |=> !read_clash || flush_i)
   `EU_COVER(cmd_one_beat, cmd_fire && wr_cmd_o.beats == WrBeatsW'(1))
   `EU_COVER(cmd_full, cmd_fire && wr_cmd_o.beats == WrBeatsW'(CmdBeats))
   `EU_COVER(cmd_page_end, form && (page_room < row_room))
@@ -555,8 +541,7 @@ module eu_cm_wr
   `EU_COVER(outputs_full, staged == (OutCountW + 2)'(OutDepth))
   `EU_COVER(beat_stalled, wr_beat_valid_o && !wr_beat_ready_i)
   `EU_COVER(beat_train, beat_fire && $past(beat_fire) && $past(beat_fire, 2) && $past(beat_fire, 3))
-  `EU_COVER(word_held, (hold_q & ~write_go) != '0)
-  `EU_COVER(read_waits_for_word, !flush_i && read_clash && (32'(complete_q) > 32'(staged)))
+  `EU_COVER(read_yields, !flush_i && read_clash && (32'(complete_q) > 32'(staged)))
   `EU_COVER(low_half_only, beat_fire && wr_beat_o.strb == {{HalfBytes{1'b0}}, {HalfBytes{1'b1}}})
   `EU_COVER(high_half_only, beat_fire && wr_beat_o.strb == {{HalfBytes{1'b1}}, {HalfBytes{1'b0}}})
 

@@ -524,7 +524,7 @@ module tb_cm;
       end
       if (hold_left != 0) begin
         hold_left = hold_left - 1;
-        if (u_dut.u_wr.out_count_q == 2'd3) saw_outputs_full = 1'b1;
+        if (32'(u_dut.u_wr.out_count_q) == u_dut.u_wr.OutDepth) saw_outputs_full = 1'b1;
         if (!u_dut.u_wr.room_o && u_dut.u_wr.fill_rows_q != '0) saw_writer_full = 1'b1;
         if (rd_rsv_valid && !rd_rsv_ready) saw_queue_full = 1'b1;
       end
@@ -539,12 +539,12 @@ module tb_cm;
     end
   end
 
-  // A complete beat whose word is still held behind a read, sampled between
+  // A complete beat whose read yields to an arriving word, sampled between
   // clock edges where the writer's state has settled
   always @(negedge clk) begin
     if (models_on && !flush && u_dut.u_wr.read_clash
         && 32'(u_dut.u_wr.complete_q) > 32'(u_dut.u_wr.staged)
-        && 32'(u_dut.u_wr.staged) < 3 + 32'(u_dut.u_wr.beat_fire)) begin
+        && 32'(u_dut.u_wr.staged) < u_dut.u_wr.OutDepth + 32'(u_dut.u_wr.beat_fire)) begin
       clashes = clashes + 1;
     end
   end
@@ -753,7 +753,7 @@ module tb_cm;
           end
         end
         if (rd_cmds_seen != (cur.init ? 0 : 1)) fail($sformatf("%0d read commands", rd_cmds_seen));
-        if (cur.expect_clash && clashes == 0) fail("no beat read waited for a held word");
+        if (cur.expect_clash && clashes == 0) fail("no beat read yielded to an arriving word");
         if (cur.expect_full && !(saw_outputs_full && saw_writer_full && saw_queue_full)) begin
           fail($sformatf(
                "write stall reached full outputs %0d, full writer %0d, full queue %0d",
@@ -889,6 +889,13 @@ module tb_cm;
     c.stride      = 48;
     run_case(c);
 
+    // Neighbouring rows share a beat, so the command address steps back
+    c             = base_case("shared_beat");
+    c.range_count = 6;
+    c.range_start = 1;
+    c.stride      = 48;
+    run_case(c);
+
     c             = base_case("init");
     c.init        = 1'b1;
     c.range_count = 64;
@@ -957,10 +964,10 @@ module tb_cm;
     c.hold_cycles = 700;
     run_case(c);
 
-    // Continuous cells against a stalling eu_wr, so beat reads catch up with
-    // words still held behind the read before
+    // Continuous cells against a stalling eu_wr, so beat reads meet words
+    // arriving on their pairs
     for (int n = 0; n < 3; n++) begin
-      c              = base_case($sformatf("held_word_%0d", n));
+      c              = base_case($sformatf("read_yield_%0d", n));
       c.range_count  = 150 + n;
       c.range_start  = n;
       c.stride       = 1216;
