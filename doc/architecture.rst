@@ -580,10 +580,11 @@ port, and the command comes from registers as well. With two output
 registers and three cycles from a read decision to its beat, a command's
 beats go out at two in three cycles, above the fill's one beat in two.
 
-The command address is the only address register of the writer. At a row's
-end it steps by CM_ROW_STRIDE less the row's beats. The step is negative
-when a row of even length starts at an odd bin with CM_ROW_STRIDE = 8R,
-because neighbouring rows then share a beat.
+The command address is the only address register of the writer. After a
+row's last command it steps by the command's beats plus CM_ROW_STRIDE less
+the row's beats. A row of even length that starts at an odd bin shares a
+beat with the next row when CM_ROW_STRIDE = 8R, so that step falls one beat
+short of the command.
 
 The storage of eu_cm is listed below.
 

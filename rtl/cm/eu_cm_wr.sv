@@ -387,8 +387,9 @@ module eu_cm_wr
   logic                form_row_end;
 
   assign row_beats = RowBeatW'((RowBeatW'(row_addr_i[3]) + row_words_i + 1'b1) >> 1);
-  // The step past a row's last command may be negative, because rows that
-  // start at an odd bin can share a beat address when the stride is 8 * R.
+  // A row of even length from an odd bin shares a beat with the next row
+  // when the stride is 8 * R, so the step can fall a beat short of the
+  // command and the stride less the row's beats is taken as signed.
   assign cmd_step = cmd_row_end_q ? StepW'(row_stride_i[StrideW-1:4]) - StepW'(row_beats)
                                     + StepW'(cmd_beats_q)
                                   : StepW'(cmd_beats_q);
