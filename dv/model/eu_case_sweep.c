@@ -34,7 +34,7 @@
 #define EV_SWEEP_EVENTS    10
 #define EV_SWEEP_JUDGED    ((1u << EV_SWEEP_PREV_B) - 1)
 
-#define SWEEP_FETCH_STEPS 40
+#define SWEEP_FETCH_STEPS 44
 #define SWEEP_MID_STEPS   8
 #define SWEEP_CPL_STEPS   24
 #define SWEEP_PASS_STEPS  24

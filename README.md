@@ -58,8 +58,9 @@ complex samples per cycle, for a 425 MHz clock on ASAP7.
   updated by a single-pole filter of weight 2^-W (W from 1 to 8), to an out
   map, with the exact test x > α_cm·μ ANDed or ORed with the release 1.0
   decision or used alone, and CM_INIT to start a map. eu_cm prefetches the
-  map into eu_nci's lent banks 18 to 25 through eu_rd's window client and
-  writes it through eu_wr's power-map client, so it adds no SRAM. Jobs
+  map into eu_nci's lent banks 18 to 25 through eu_rd's window client, holds
+  the updated words in lent banks 26 to 31 and writes them through eu_wr's
+  power-map client, so it adds no SRAM. Jobs
   without CM_EN run as in release 1.1.
 
 The specification is doc/interface.rst, the microarchitecture
@@ -351,14 +352,15 @@ weaknesses that a user should know of.
 
 | Item | Reason |
 |---|---|
-| eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. It was stopped in the first detailed-routing iteration, at 11.7 GB, to leave the memory to the eu_nci run. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
+| eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
 | eu_ang and eu_det not laid out on their current RTL | Their lent-bank requests are now driven from registers (commit 8563fd3, about 190 flops). Their passing layouts at 27af0d9 are of the earlier RTL, and they were not laid out again. |
 | eu_cm area | eu_cm is 1,877.0 µm² in make synth against its limit of 1,000 µm², and the clutter-map feature adds 2,172 µm² against 1,500 µm². The map writer holds eight beats (about 1,000 flops) so that it can issue four-beat bursts, because with two-beat bursts (1,550.6 µm² at commit e466ad0) the 32 outstanding writes held the range pass to +28.4% against the 10% target. The prefetch staging and landing registers take about 500 flops more. Keeping the write buffer in eu_nci's banks 26 to 31, which are idle in the range pass, is the expected way down. eu_cm has not been laid out. |
-| Clutter-map closure not done | eu_cm has no rows in the mutant table, the loan with 26 banks and the prefetch queue's bank schedule have no proof of their own (nci_loan covers the 26-bank loan from eu_nci's side), and the clutter-map cover points are those of tb_cm and eu_cm's own EU_COVER points only. |
+| Clutter-map closure not done | eu_cm has no rows in the mutant table. The prefetch queue's bank schedule and the writer's bank queue have no proof of their own, only assertions in simulation. nci_loan covers the loan of all 32 banks from eu_nci's side, and eu_loan_check asserts in every top-level test that no lent-bank word is read before it is written in the loan. The clutter-map cover points are those of tb_cm and eu_cm's own EU_COVER points only. |
 | Doppler CFAR stall | top_perf_d512 gives 7,631 cycles per tile row, 28 more than the 7,603 before this release (about 1.8 cycles per line of 16). The registered bank requests of eu_nci account for none of it (7,579 at commit 09b50b0), and eu_cm's pass-through register on the path from eu_cfe to eu_thr adds a cycle to every Doppler decision. |
 | Two-core CI time | `.ci/run` was not timed on two cores at the current commit. It passed in 28 min 17 s on seven cores beside a layout, and its mutant step reports 12 minutes of a two-core machine. |
-| eu_nci flag queue full state | The cover point u_nci.u_sweep.u_flag_fifo.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since the flag queue has three entries it fills only when three flag words are in flight and the flag write loses its bank to the accumulation twice within three cycles, which no test makes happen. It is reachable as far as is known. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run past the flow's synthesis. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 16.9 GB for eu_nci's 59,378, so eu_cfe_list is expected to need more than the machine's 23 GB. |
+| Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. eu_job, eu_wr and eu_ang have none. eu_nci was not audited this way. |
+| Doppler drain and eu_fft | Found by reasoning, with no failing case: eu_job ends the Doppler drain once eu_rd and eu_wr are idle, and eu_wr's idle does not count a command that a client holds but has not handed over. A Doppler-cube command still inside eu_fft's writer when eu_nci reports the pass done would not hold the drain. The writer's last command comes before eu_nci's last power-map write by at least the sweep of the last tile row, so no test has reached the case. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
@@ -367,6 +369,6 @@ weaknesses that a user should know of.
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 8 to 11 minutes (643 s in its last run, beside a layout), so it is not in the test command. |
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. At the top level, top_ang_abort_sweep places 84 aborts over an angle job, and top_ang_abort_engine places one in each of the last 62 cycles of an engine run, with E = 2 and with E = 1, and so lands in all nine engine states. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
-| Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. nci_banks leaves the accumulation's read against its own write-back three cycles later to the simulation assertion acc_no_self_conflict, because that relies on the FFT delivering pairs in order. |
+| Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. nci_banks leaves the accumulation's read against its own write-back three cycles later to the simulation assertion acc_no_self_conflict, because that relies on the FFT delivering pairs in order. ang_loan and ang_banks are proved by k-induction (depth 10) with the lemmas ang_loan_idle and eng_counts, which are proved with them. abc pdr runs beside k-induction for ang_banks, because a base case of 10 cycles cannot reach the engine's first butterfly after the 256-cycle grid clear, so the planted engine faults F27 and F28 are found by pdr alone, in about 760 s each (`make formal-faults`, not in CI). |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
 | Mutant runs | A mutant's test stops at its first failed check, so a test that fails and would then hang counts as a kill. No mutant of the table does this. |
