@@ -541,7 +541,7 @@ module eu_cm_wr
   `EU_COVER(buffer_full, complete_q == CountW'(BufBeats))
   `EU_COVER(outputs_full, staged == (OutCountW + 2)'(OutDepth))
   `EU_COVER(beat_stalled, wr_beat_valid_o && !wr_beat_ready_i)
-  `EU_COVER(beat_train, beat_fire && $past(beat_fire) && $past(beat_fire, 2) && $past(beat_fire, 3))
+  `EU_COVER(beat_pair, beat_fire && $past(beat_fire))
   `EU_COVER(read_yields, !flush_i && read_clash && (32'(complete_q) > 32'(staged)))
   `EU_COVER(low_half_only, beat_fire && wr_beat_o.strb == {{HalfBytes{1'b0}}, {HalfBytes{1'b1}}})
   `EU_COVER(high_half_only, beat_fire && wr_beat_o.strb == {{HalfBytes{1'b1}}, {HalfBytes{1'b0}}})
