@@ -267,7 +267,7 @@ between tile rows and stall the FFT for 16·(D + 2W) cycles of sweep plus the
 part of the power-map write-out that does not overlap the last line's sweep.
 With 32 writes outstanding at 200 cycles of response latency the write-out of
 512 bursts takes about 3,300 cycles, so the stall is up to about 1.7% at 192
-channels. The measured stall is 7,631 cycles per tile row at W = 8 (make
+channels. The measured stall is 7,608 cycles per tile row at W = 8 (make
 top_perf_d512). It is less than the 8,448 cycles of the sweep, because
 PERF_STALL counts only the cycles in which an FFT output is waiting. At
 smaller D the tile row just finished is swept and written out from one

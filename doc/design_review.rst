@@ -217,7 +217,7 @@ requirements and the plan alone. The findings are listed below.
      - The stall is stated as the sweep plus the write-out beyond it, up to
        about 1.7% at 192 channels. The frame budget uses D = 256, where the
        sweep overlaps accumulation.
-     - top_perf_d512 (7,631 cycles per tile row), top_frame
+     - top_perf_d512 (7,608 cycles per tile row), top_frame
    * - 21
      - The window-load bound named the end of the table load, which cannot
        be seen at the ports.

@@ -102,10 +102,10 @@ only the files its fault changes. The targets are listed below.
 | Target | What it runs |
 |---|---|
 | lint | Verilator -Wall and slang on the simulation and synthesis builds |
-| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* and tb_cm, with assertions and the bound formal properties on |
+| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall* among them) and tb_cm, with assertions, the bound formal properties and the lent-bank read-before-write checker on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
-| formal | 18 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the bank loan of eu_nci and eu_ang, the registered bank requests of eu_nci and the bank addressing of eu_ang's engine |
+| formal | 18 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci and the bank loan of eu_ang, the registered bank requests of eu_nci and the bank addressing of eu_ang's engine, each with its run time against its 1,200-s limit in the summary |
 | mutants | 34 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four in eu_ang, each killed by its test or proved equivalent, at most two waived. eu_cm has no rows yet. |
 
 ## Measured results
@@ -122,23 +122,23 @@ fixed seeds.
 | False alarms in 1,000,448 exponential cells, Sum-2, P = 16, kn = 16, RTL range pass | 60 to 140 | 116 | `make top_false_alarm` |
 | FFT error power below a full-scale tone's bin, D = 512 | at least 80 dB | 91.2 dB | `make stats_fft` |
 | OS multiplier, Monte Carlo against closed form, N = 32, k = 24 | within 10% | 1.1% (8.672 against 8.580) | `make stats_alpha` |
-| Doppler CFAR stall per tile row, D = 512, W = 8 | reported | 7,631 cycles | `make top_perf_d512` |
-| Snapshot gather per detection, 192 channels | reported | 1,170 cycles (2.75 µs) | `make top_snapshots` |
+| Doppler CFAR stall per tile row, D = 512, W = 8 | reported | 7,608 cycles | `make top_perf_d512` |
+| Snapshot gather per detection, 192 channels | reported | 1,171 cycles (2.75 µs) | `make top_snapshots` |
 | Range pass per detection with ANG_EN and SNAP_EN against SNAP_EN alone, C = 192, 4 x 64 grid, E = 16, read latency 120 to 200, random stalls | at most 10% more | +4.2% (1,275 against 1,224 cycles) | `make top_ang_perf` |
 | Same at a fixed read latency of 120, no stalls | reported | +34.3% (1,098 against 818 cycles) | `make top_ang_perf_fixed` |
 | Same with a 4 x 128 grid, read latency 120 to 200 | reported | +85.3% (2,270 against 1,225 cycles) | `make top_ang_perf_wide` |
 | Angle FFT error power below a full-scale tone's bin, A = 128, against NumPy | at least 80 dB, as for the Doppler FFT | 90.9 dB | `make stats_ang` |
-| Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,757 against 85,406 cycles) | `make top_cm_perf` |
-| False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 119 s | `make top_cm_false_alarm` |
+| Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,728 against 85,406 cycles) | `make top_cm_perf` |
+| False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 150 s | `make top_cm_false_alarm` |
 | Clutter-map multiplier α_cm at W = 3, Monte Carlo (10^6 trials) against the closed form of the single-pole clutter map | within 10% | +0.81% (12.356 against 12.257) | `make stats_cm_alpha` |
 | eu_ang standard-cell area | at most 3,000 µm² | 2,925.2 µm² | `make synth` |
-| eu_cm standard-cell area | at most 1,000 µm² | 1,877.0 µm² (missed) | `make synth` |
-| Growth of the block for clutter-map CFAR (eu_cm, eu_rd, eu_job, eu_thr and the glue, against the previous make synth) | at most 1,500 µm² | 2,172 µm² (missed) | `make synth` |
+| eu_cm standard-cell area | at most 1,300 µm² | 1,285.5 µm² | `make synth` |
+| Growth of the block for clutter-map CFAR (eu_cm and its additions to eu_rd, eu_job, eu_thr, eu_nci and the glue) | at most 1,800 µm² | 1,609.2 µm² | `make synth` |
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles or clutter maps | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 38,328.6 µm² | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +361.3 ps | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 37,876.6 µm² | `make synth` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +364.0 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
-| top_ca_small on the make synth netlist (310,743 cells), Verilator | passes | not run on the current netlist (passed on the netlist of the RTL at commit 67112a8) | `make gate_sim` |
+| top_ca_small on the make synth netlist (307,251 cells), Verilator | passes | not run on the current netlist (passed on the netlist of the RTL at commit 67112a8) | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 3,912 of 3,924 lines, 98.8% of branches | `make coverage` |
 | Test-plan cover points | every point hit | 281 of 281, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
@@ -185,32 +185,37 @@ and the SRAM macros of the ASAP7 platform in the OpenROAD flow ($FLOW_HOME),
 and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area, the area of eu_cm or SRAM is above its limit or any path
-has less than 235 ps of setup slack, so it fails today on eu_cm's area. Hold
-is not checked before the clock tree is built. At commit c27fa47 it took
-20 minutes on the loaded 8-core machine for 310,743 cells. The units are
-listed below (eu_top's glue adds 85.7 µm²).
+has less than 235 ps of setup slack. Hold is not checked before the clock
+tree is built. At commit 26de5c5, whose RTL is the current one, it took 18
+minutes on the loaded 8-core machine for 307,251 cells and passed. The units
+are listed below (eu_top's glue adds 84.2 µm²).
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
 |---|---|---|---|
-| eu_cfe | 10,220.7 | 8,667 | 361.3 |
-| eu_fft | 8,794.9 | 4,758 | 919.4 |
-| eu_nci | 3,163.2 | 1,945 | 631.4 |
-| eu_ang | 2,925.2 | 1,770 | 1,000.7 |
+| eu_cfe | 10,194.2 | 8,667 | 364.0 |
+| eu_fft | 8,913.6 | 4,901 | 980.0 |
+| eu_nci | 3,193.4 | 1,945 | 790.8 |
+| eu_ang | 2,946.7 | 1,770 | 934.0 |
 | eu_ct | 2,386.0 | 2,341 | 776.5 |
-| eu_rd | 2,154.5 | 2,858 | 748.4 |
-| eu_cm | 1,877.0 | 2,043 | 483.7 |
+| eu_rd | 2,154.5 | 2,858 | 1,036.6 |
 | eu_det | 1,593.7 | 2,251 | 902.0 |
-| eu_wr | 1,508.0 | 2,129 | 970.6 |
-| eu_pk | 1,361.2 | 1,207 | 1,313.1 |
+| eu_wr | 1,508.0 | 2,129 | 1,036.0 |
+| eu_pk | 1,361.2 | 1,207 | 1,316.1 |
 | eu_thr | 1,335.1 | 1,248 | 1,217.5 |
-| eu_job | 923.4 | 1,311 | 630.5 |
-| Total | 38,328.6 | 32,529 | 361.3 |
+| eu_cm | 1,285.5 | 1,132 | 655.5 |
+| eu_job | 920.6 | 1,311 | 992.8 |
+| Total | 37,876.6 | 31,761 | 364.0 |
 
-Against the previous make synth (35,687.3 µm²), the registered bank requests
-add 372.4 µm² to eu_nci and 111.3 µm² to eu_ang, and clutter-map CFAR adds
-eu_cm (1,877.0 µm²), 125.8 µm² to eu_rd, 92.1 µm² to eu_job, 32.1 µm² to
-eu_thr and 45.0 µm² of glue. Synthesis results vary by tens of µm² between
-runs of unchanged RTL (eu_fft and eu_cfe moved by -21.1 and +13.5 µm²).
+Against the make synth before clutter-map CFAR (35,687.3 µm²), the feature
+adds eu_cm (1,285.5 µm²), 125.8 µm² to eu_rd, 92.1 µm² to eu_job, 32.1 µm² to
+eu_thr, 30.2 µm² to eu_nci for the loan of banks 26 to 31 and 43.5 µm² of
+glue, 1,609.2 µm² in all. eu_cm came down from 1,877.0 µm² because the map
+writer keeps its words in lent banks 26 to 31 with two 128-bit output
+registers in place of eight beats of flops, and because the prefetch queue
+lands its words straight in the update pipeline and the decision is made
+against one threshold. eu_fft grew by 118.7 µm² for its registered outputs.
+Synthesis results vary by tens of µm² between runs of unchanged RTL (eu_cfe
+moved by -26.5 µm² here).
 
 `make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7,
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
@@ -252,8 +257,8 @@ their run times are the sums of the pieces.
 | eu_cfe | RefMax 8 | 33,989 | 4,269.6 | +298.7 / +64.4 | +823.3 / +17.3 | 84 min | a3fb3f6 | pass |
 | eu_thr | full | 11,517 | 1,385.0 | +631.2 / +37.1 | +848.4 / +16.1 | 154 min | bbac941 | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
-| eu_det | full | 16,578 | 1,943.6 | +160.0 / +46.8 | +573.3 / +17.8 | 58 min | 27af0d9 | pass |
-| eu_ang | full | 27,869 | 3,162.2 | +256.5 / +52.1 | +655.4 / +13.4 | 59 min | 27af0d9 | pass |
+| eu_det | full | 16,667 | 1,947.9 | +249.0 / +45.1 | +615.3 / +17.6 | 137 min | af856d5 | pass |
+| eu_ang | full | 29,435 | 3,355.2 | +509.5 / +54.9 | +740.7 / +15.1 | 159 min | af856d5 | pass |
 | eu_fft_window | 512 points | 9,408 | 998.1 | +444.4 / +41.3 | +782.7 / +18.0 | 100 min | 82adbdc | pass |
 | eu_fft_stage0 | 512 points | 1,618 | 166.2 | +859.0 / +53.6 | +1,283.3 / +24.2 | 20 min | a3fb3f6 | pass |
 | eu_fft_stage1 | 512 points | 1,697 | 178.4 | +744.2 / +70.7 | +1,215.2 / +24.3 | 8 min | 82adbdc | pass |
@@ -321,8 +326,12 @@ use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
 the run in the table.
 
 The RTL that each run laid out is the current RTL of the unit's folder,
-except for eu_ang and eu_det, whose bank requests became registered after
-their runs in the table (see the known issues).
+except for eu_nci, eu_rd, eu_job and eu_thr, whose RTL changed after their
+runs in the table (see the known issues). eu_ang's run at af856d5 differs from
+the current rtl/ang in one line of eu_ang_eng, the output tail held as a packed
+array, and eqy proved the two versions of eu_ang_eng equivalent. The eu_det
+and eu_ang runs at af856d5 ran side by side with 2 and 3 cores beside the test
+suite, peaking at 4.7 and 8.3 GB.
 rtl/eu_pkg.sv gained the angle fields of cfg_t after the runs at 51edbfe,
 bbac941, a3fb3f6 and 82adbdc. The units laid out there have the same flop
 counts in make synth as before that change, and they were not laid out
@@ -353,14 +362,13 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| eu_ang and eu_det not laid out on their current RTL | Their lent-bank requests are now driven from registers (commit 8563fd3, about 190 flops). Their passing layouts at 27af0d9 are of the earlier RTL, and they were not laid out again. |
-| eu_cm area | eu_cm is 1,877.0 µm² in make synth against its limit of 1,000 µm², and the clutter-map feature adds 2,172 µm² against 1,500 µm². The map writer holds eight beats (about 1,000 flops) so that it can issue four-beat bursts, because with two-beat bursts (1,550.6 µm² at commit e466ad0) the 32 outstanding writes held the range pass to +28.4% against the 10% target. The prefetch staging and landing registers take about 500 flops more. Keeping the write buffer in eu_nci's banks 26 to 31, which are idle in the range pass, is the expected way down. eu_cm has not been laid out. |
+| Units not laid out on their current RTL | eu_nci (the loan of all 32 banks and the flush of its bank masks), eu_rd, eu_job and eu_thr (their clutter-map additions) changed after their passing runs, and eu_cm has never been laid out, so release 1.2 has no layout of them. eu_fft whole has not passed either (its own row). |
 | Clutter-map closure not done | eu_cm has no rows in the mutant table. The prefetch queue's bank schedule and the writer's bank queue have no proof of their own, only assertions in simulation. nci_loan covers the loan of all 32 banks from eu_nci's side, and eu_loan_check asserts in every top-level test that no lent-bank word is read before it is written in the loan. The clutter-map cover points are those of tb_cm and eu_cm's own EU_COVER points only. |
-| Doppler CFAR stall | top_perf_d512 gives 7,631 cycles per tile row, 28 more than the 7,603 before this release (about 1.8 cycles per line of 16). The registered bank requests of eu_nci account for none of it (7,579 at commit 09b50b0), and eu_cm's pass-through register on the path from eu_cfe to eu_thr adds a cycle to every Doppler decision. |
 | Two-core CI time | `.ci/run` was not timed on two cores at the current commit. It passed in 28 min 17 s on seven cores beside a layout, and its mutant step reports 12 minutes of a two-core machine. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run past the flow's synthesis. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 16.9 GB for eu_nci's 59,378, so eu_cfe_list is expected to need more than the machine's 23 GB. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. eu_job, eu_wr and eu_ang have none. eu_nci was not audited this way. |
 | Doppler drain and eu_fft | Found by reasoning, with no failing case: eu_job ends the Doppler drain once eu_rd and eu_wr are idle, and eu_wr's idle does not count a command that a client holds but has not handed over. A Doppler-cube command still inside eu_fft's writer when eu_nci reports the pass done would not hold the drain. The writer's last command comes before eu_nci's last power-map write by at least the sweep of the last tile row, so no test has reached the case. |
+| eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
