@@ -139,11 +139,11 @@ fixed seeds.
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +364.0 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
 | top_ca_small on the make synth netlist (307,251 cells), Verilator | passes | not run on the current netlist (passed on the netlist of the RTL at commit 67112a8) | `make gate_sim` |
-| Line and branch coverage of rtl/ | at least 90% each | 3,912 of 3,924 lines, 98.8% of branches | `make coverage` |
-| Test-plan cover points | every point hit | 281 of 281, one of them excluded with its reason | `make coverage` |
+| Line and branch coverage of rtl/ | at least 90% each | 4,072 of 4,084 lines, 98.8% of branches | `make coverage` |
+| Test-plan cover points | every point hit | 285 of 285, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min (CI limit) | not measured on the current commit (30 min 59 s at 44caff5, before the clutter-map tests) | `.ci/run` |
-| `.ci/run` on seven cores (taskset -c 0-6), clean clone, empty HOME, beside an eu_nci layout on four threads | about 30 min, the requirements' aim for CI | 28 min 17 s, passed | `.ci/run` |
+| `.ci/run` on eight cores, clean clone, empty HOME, beside a gate-level build and three other top-level runs | about 30 min, the requirements' aim for CI | 23 min 31 s, passed | `.ci/run` |
 
 Coverage by unit, from the whole test suite (`make coverage`), is listed below. Five
 exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
@@ -154,7 +154,7 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | eu_rd | 100.0% | 91.8% |
 | eu_wr | 100.0% | 100.0% |
 | eu_ct | 99.7% | 99.4% |
-| eu_fft | 100.0% | 98.9% |
+| eu_fft | 100.0% | 99.0% |
 | eu_nci | 100.0% | 99.8% |
 | eu_cfe | 100.0% | 100.0% |
 | eu_cm | 100.0% | 100.0% |
@@ -165,12 +165,12 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | common | 100.0% | 98.9% |
 
 Every row comes from the current RTL. The rows of the test command's
-targets come from the `.ci/run` in the table, at commit 21324bf, and
+targets come from the `.ci/run` in the table, at commit 450a113, and
 top_ang_perf_fixed, top_ang_perf_wide and top_frame were run on the same
-build. make synth and make gate_x ran at commit c27fa47, whose RTL is the
-current one. The Doppler CFAR stall per tile row was 7,603 cycles before the
-registered bank requests of eu_nci and eu_cm's pass-through stage on the
-estimator-to-threshold path, and 7,579 with the first alone (commit 09b50b0).
+build. make synth and make gate_x ran at commit 26de5c5, whose RTL differs
+from the current one only in a cover point, which synthesis leaves out. The
+Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
+7,631 with it, before eu_fft's outputs were registered.
 
 `make model_report` prints the multipliers of every CFAR mode found by Monte
 Carlo at Pfa = 10^-4 with 100/Pfa trials, the scale of the false-alarm test
@@ -364,7 +364,7 @@ weaknesses that a user should know of.
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
 | Units not laid out on their current RTL | eu_nci (the loan of all 32 banks and the flush of its bank masks), eu_rd, eu_job and eu_thr (their clutter-map additions) changed after their passing runs, and eu_cm has never been laid out, so release 1.2 has no layout of them. eu_fft whole has not passed either (its own row). |
 | Clutter-map closure not done | eu_cm has no rows in the mutant table. The prefetch queue's bank schedule and the writer's bank queue have no proof of their own, only assertions in simulation. nci_loan covers the loan of all 32 banks from eu_nci's side, and eu_loan_check asserts in every top-level test that no lent-bank word is read before it is written in the loan. The clutter-map cover points are those of tb_cm and eu_cm's own EU_COVER points only. |
-| Two-core CI time | `.ci/run` was not timed on two cores at the current commit. It passed in 28 min 17 s on seven cores beside a layout, and its mutant step reports 12 minutes of a two-core machine. |
+| Two-core CI time | `.ci/run` was not timed on two cores at the current commit. It passed in 23 min 31 s on eight cores beside other runs, and its mutant step reports 12 minutes of a two-core machine. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run past the flow's synthesis. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 16.9 GB for eu_nci's 59,378, so eu_cfe_list is expected to need more than the machine's 23 GB. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. eu_job, eu_wr and eu_ang have none. eu_nci was not audited this way. |
 | Doppler drain and eu_fft | Found by reasoning, with no failing case: eu_job ends the Doppler drain once eu_rd and eu_wr are idle, and eu_wr's idle does not count a command that a client holds but has not handed over. A Doppler-cube command still inside eu_fft's writer when eu_nci reports the pass done would not hold the drain. The writer's last command comes before eu_nci's last power-map write by at least the sweep of the last tile row, so no test has reached the case. |
