@@ -349,9 +349,9 @@ syn/gate/flop_check.py first checks that every flop type of the netlist has
 a model. The build took 27 minutes on the loaded machine, with a peak of 5.9 GB.
 make gate_x passed on the make synth netlist of the current RTL. make
 gate_sim passed on the netlists of the RTL at commits 67112a8, 27af0d9 and
-263e95a. On the current netlist it was started and stopped during its build,
-to leave the memory to the test suite and the eu_nci layout, so it has not
-run there. Only top_ca_small at seed 1 has run on a netlist, without the
+263e95a. On the current netlist (commit 26de5c5) its Verilator build was
+started beside the test suite and stopped after 40 minutes, before it had
+written any C++, so it has not run there. Only top_ca_small at seed 1 has run on a netlist, without the
 bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
