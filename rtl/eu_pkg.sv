@@ -39,10 +39,15 @@ package eu_pkg;
   // ===========================================================================
 
   // EU_REDUCED lowers the FFT size and the CFAR window for the layout runs of
-  // eu_fft and eu_cfe, which are too large to route here. Only make pnr sets it.
+  // eu_fft and eu_cfe, which are too large to route here. EU_REFMAX32 halves
+  // the CFAR window for the layout run of eu_cfe_list alone, whose full size
+  // needs more memory than the layout machine has. Only make pnr sets them.
 `ifdef EU_REDUCED
   localparam int unsigned SizeFftLog2 = 6;
   localparam int unsigned SizeRefMax  = 8;
+`elsif EU_REFMAX32
+  localparam int unsigned SizeFftLog2 = 9;
+  localparam int unsigned SizeRefMax  = 32;
 `else
   localparam int unsigned SizeFftLog2 = 9;
   localparam int unsigned SizeRefMax  = 64;

@@ -24,8 +24,13 @@ FFT_DELAYS := 1 2 4 8 16 32 64 128
 PNR_PARTS_eu_fft_parts := eu_fft_window $(addprefix eu_fft_stage,$(FFT_STAGES)) \
                           $(addprefix eu_fft_delay,$(FFT_DELAYS)) eu_fft_dcw
 
-# eu_cfe_list at full size holds the worst path of make synth
+# eu_cfe_list holds the worst path of make synth. At full size (RefMax 64,
+# 63,899 cells after the flow's synthesis) its layout needs more memory than
+# the machine's 24 GB, judging by the peaks of eu_nci and eu_ct, so it is laid
+# out at RefMax 32 (EU_REFMAX32), whose sorted-list update at N = 64 has the
+# fan-out that the reduced build's RefMax 8 does not.
 PNR_EXTRA := eu_cfe_list
+PNR_DEFINE_eu_cfe_list := -D EU_REFMAX32
 
 PNR_SPLIT  := eu_fft_parts
 PNR_LEAVES := $(PNR_ALL) $(PNR_EXTRA) $(PNR_PARTS_eu_fft_parts)
@@ -75,7 +80,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) EU_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES)
 
 pnr_args = PNR_UNIT=$1 PNR_TOP=$(call pnr_top,$1) PNR_PARAMS="$(call pnr_params,$1)" \
-  PNR_DEFINES="$(if $(filter $1,$(PNR_REDUCED)),-D EU_REDUCED)" $(call pnr_floorplan,$1)
+  PNR_DEFINES="$(if $(filter $1,$(PNR_REDUCED)),-D EU_REDUCED) $(PNR_DEFINE_$1)" \
+  $(call pnr_floorplan,$1)
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_SPLIT) $(PNR_LEAVES))
 
