@@ -54,6 +54,10 @@ pnr_floorplan = $(if $(PNR_UTILIZATION_$1),CORE_UTILIZATION=$(PNR_UTILIZATION_$1
 PNR_UTILIZATION_eu_fft_delay64  := 15
 PNR_UTILIZATION_eu_fft_delay128 := 15
 
+# eu_cm has 2,574 ports, mostly its bank request and read ports, and the core
+# that 40 percent gives has a perimeter of 240 um, where they need 247 um.
+PNR_UTILIZATION_eu_cm := 30
+
 # The macro halo is also a placement blockage. With the 2-um halo of
 # config.mk the placer set a row of eu_nci's banks with their halos meeting
 # across the core, and a clock-tree buffer among them found no legal site
