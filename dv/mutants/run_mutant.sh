@@ -72,8 +72,10 @@ if [ "$1" = --summary ]; then
   rows=$(awk -F'\t' '!/^#/ && $1 != "id"' "$table" | wc -l)
   control=$(awk -F'\t' '!/^#/ && $1 != "id" && $5 == "control"' "$table" | wc -l)
   echo "$rows mutants in the table, $control in control logic"
-  if [ "$rows" -lt 34 ] || [ "$control" -lt 17 ]; then
-    echo "the table needs 34 mutants, 17 in control logic: draw more with draw.py --append"
+  # The shares of draw.py set the size of the table
+  need=$(python3 -c 'import runpy; print(sum(runpy.run_path("dv/mutants/draw.py", run_name="draw")["SHARE"].values()))')
+  if [ -z "$need" ] || [ "$rows" -lt "$need" ] || [ "$control" -lt $((need / 2)) ]; then
+    echo "the table needs ${need:-?} mutants, $((${need:-0} / 2)) in control logic: draw more with draw.py --append"
     failed=1
   fi
   cpu=$(cat "$work"/*/cpu 2>/dev/null | awk '{ total += $1 } END { print total + 0 }')
