@@ -114,14 +114,17 @@ module eu_job_cov
   `EU_JOB_COVER(cov_err_write_range, wr_err_i && phase_i[PhRange])
   `EU_JOB_COVER(cov_err_write_flush, wr_err_i && phase_i[PhFlush])
 
-  // No write error can reach RangeDrain in the whole block, so that point is
-  // asserted instead. eu_det reports done only after every record and
-  // snapshot write was answered without error, and DopplerDrain has waited
-  // for every Doppler-pass write. tb_job drives errors freely, so the check
-  // sits here, where only the top-level tests bind it.
+  // Without CM_EN no write error can reach RangeDrain in the whole block, so
+  // that case is asserted instead. eu_det reports done only after every
+  // record and snapshot write was answered without error, and DopplerDrain
+  // has waited for every Doppler-pass write. With CM_EN the drain waits for
+  // the last clutter-map writes, whose errors land there. tb_job drives
+  // errors freely, so the check sits here, where only the top-level tests
+  // bind it.
   a_no_write_err_in_range_drain: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(wr_err_i && phase_i[PhRangeDrain]))
-    else $error("%m: write error in RangeDrain");
+      !(wr_err_i && phase_i[PhRangeDrain] && !cfg_i.cm_en))
+    else $error("%m: write error in RangeDrain without CM_EN");
+  `EU_JOB_COVER(cov_err_write_range_drain_cm, wr_err_i && phase_i[PhRangeDrain] && cfg_i.cm_en)
   `EU_JOB_COVER(cov_err_completion, cpl_err_i && phase_i[PhCplWait])
 
   // Failing client and response
