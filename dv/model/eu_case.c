@@ -17,7 +17,7 @@
 
 #define MAX_PHASES   2
 #define MAX_JOBS     2048
-#define MAX_INJECT   16
+#define MAX_INJECT   256
 #define MAX_KNOBS    24
 #define MAX_WATCH    8
 #define MAX_GROUPS   8
@@ -1361,6 +1361,7 @@ static void case_abort_err(void) {
 #include "eu_case_ring4k.c"
 #include "eu_case_cm.c"
 #include "eu_case_cm_stress.c"
+#include "eu_case_cm_close.c"
 
 typedef struct {
   const char *name;
@@ -1408,7 +1409,8 @@ static const case_entry_t cases[] = {
     {"cm_reset", case_cm_reset},           {"cm_perf", case_cm_perf},
     {"cm_false_alarm", case_cm_false_alarm}, {"cm_random", case_cm_random},
     {"cm_stall", case_cm_stall},           {"cm_stall_snap", case_cm_stall_snap},
-    {"cm_stall_err", case_cm_stall_err},   {"cm_stall_rows", case_cm_stall_rows}};
+    {"cm_stall_err", case_cm_stall_err},   {"cm_stall_rows", case_cm_stall_rows},
+    {"cm_err_sweep", case_cm_err_sweep},   {"cm_comb_odd", case_cm_comb_odd}, {"dc_drain", case_dc_drain}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

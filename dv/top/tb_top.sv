@@ -1236,6 +1236,7 @@ module tb_top
   `include "tb_ring4k.svh"
   `include "tb_cm.svh"
   `include "tb_cm_stress.svh"
+  `include "tb_cm_close.svh"
 
   // ===========================================================================
   // Register checks
@@ -1435,6 +1436,10 @@ module tb_top
       end
       if (eu_dpi_knob("ring4k") != 0) begin
         run_ring4k(phase);
+        continue;
+      end
+      if (eu_dpi_knob("cm_close") != 0) begin
+        run_cm_close(phase);
         continue;
       end
       start_ring(phase);

@@ -14,7 +14,7 @@ MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h dv/model/eu_case_corn
                 dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c \
                 dv/model/eu_case_sweep.c dv/model/eu_case_ang.c \
                 dv/model/eu_case_ring4k.c dv/model/eu_case_ang_abort.c dv/model/eu_case_cm.c \
-                dv/model/eu_case_cm_stress.c
+                dv/model/eu_case_cm_stress.c dv/model/eu_case_cm_close.c
 MODEL_CFLAGS := -O2 -Wall -Wextra -Iinclude -Idv/model
 TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
 
@@ -29,7 +29,7 @@ TOP_BUILD_FLAGS  ?= -j 3 -MAKEFLAGS OPT_FAST=$(TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(
                     -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW)
 
 TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh dv/top/tb_sweep.svh dv/top/tb_ring4k.svh \
-                    dv/top/tb_ang_abort.svh dv/top/tb_cm.svh dv/top/tb_cm_stress.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
+                    dv/top/tb_ang_abort.svh dv/top/tb_cm.svh dv/top/tb_cm_stress.svh dv/top/tb_cm_close.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
                 $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null) \
                 $(VERIF_RTL_F)
 
@@ -168,6 +168,9 @@ top_abort_window_init2: $(VERIF_OBJ)/Vtb_top
 TOP_CM_TESTS   := cm_frames cm_inplace cm_comb cm_edges cm_ang cm_overflow cm_errors \
                   cm_abort_sweep cm_switch cm_slices cm_d32_peak cm_validation cm_reset \
                   cm_stall cm_stall_snap cm_stall_err cm_stall_rows
+# Errors and aborts placed by map beat, odd rows at every CM_COMB, and the
+# ordering of the completion behind held writes at the end of the Doppler pass
+TOP_CM_TESTS   += cm_err_sweep cm_comb_odd dc_drain
 CM_RANDOM_SEEDS := 1 2
 CM_TESTS       := $(addprefix top_,$(TOP_CM_TESTS)) $(addprefix top_cm_random_,$(CM_RANDOM_SEEDS))
 
