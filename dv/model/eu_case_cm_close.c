@@ -530,6 +530,7 @@ static void case_cm_comb_odd(void) {
   f.combine   = EU_COMBINE_AND;
   cm_set(&f, 3, 0, 2.5);
   cm_flow(&f, 3, 0, 30000.0, 1, "frames on odd rows");
+  S.explicit_status = 1;
 }
 
 /* Write channels held for several hundred cycles around the last
