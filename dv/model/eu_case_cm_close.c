@@ -378,9 +378,17 @@ static int post_dc_drain(void) {
  * last, a power-map read error, and aborts on the same beats, at the start
  * and with the last map response held. Rows start and end in half beats. The
  * map of the first variant is larger than the prefetch queue, the others fit
- * it. Every step is followed by a short clean job on its own maps. */
+ * it, and the last is in place. Every step is followed by a short clean job
+ * on its own maps. */
+/* A copy of a sweep job, in place again when the job is */
+static eu_desc_t cmc_copy(const eu_desc_t *t) {
+  eu_desc_t d = cm_copy(t);
+  if (t->cm_in_base == t->cm_out_base) d.cm_out_base = d.cm_in_base;
+  return d;
+}
+
 static void cmc_sweep_variant(unsigned variant, unsigned rs, unsigned rc, unsigned init,
-                              unsigned comb, unsigned stride) {
+                              unsigned comb, int in_place, unsigned stride) {
   static uint32_t rec[2048][4];
   static const unsigned kinds[] = {CMC_ERR_RD,   CMC_ERR_WR,   CMC_ERR_PM,     CMC_ABORT_START,
                                    CMC_ABORT_RD, CMC_ABORT_WR, CMC_ABORT_LASTB};
@@ -390,6 +398,7 @@ static void cmc_sweep_variant(unsigned variant, unsigned rs, unsigned rc, unsign
   t.cm_init   = init;
   t.cm_wlog2  = 2 + comb;
   t.rec_limit = 2048;
+  if (in_place) t.cm_out_base = t.cm_in_base;
   if (!init) cm_fill_in(&t, CM_ALPHA);
   unsigned found = cm_dry(&t, rec, 2048).records;
   cm_require(found >= 8, "sweep job needs eight records");
@@ -399,14 +408,15 @@ static void cmc_sweep_variant(unsigned variant, unsigned rs, unsigned rc, unsign
   next.combine = EU_COMBINE_OR;
   cm_fill_in(&next, CM_ALPHA);
 
-  snprintf(CC.what[variant], sizeof(CC.what[0]), "CM_INIT %u CM_COMB %u", init, comb);
+  snprintf(CC.what[variant], sizeof(CC.what[0]), "CM_INIT %u CM_COMB %u%s", init, comb,
+           in_place ? " in place" : "");
   printf("%s variant %u: %s, R %u from %u, %u records, %llu map read and %llu write beats, "
          "every %u beats\n",
          S.name, variant, CC.what[variant], t.range_count, t.range_start, found,
          (unsigned long long)(init ? 0 : cmc_beats(&t, t.cm_in_base)),
          (unsigned long long)cmc_beats(&t, t.cm_out_base), stride);
 
-  eu_desc_t d = cm_copy(&t);
+  eu_desc_t d = cmc_copy(&t);
   cmc_add(&d, CMC_CLEAN, 0, variant);
   for (unsigned k = 0; k < sizeof(kinds) / sizeof(kinds[0]); k++) {
     unsigned kind  = kinds[k];
@@ -416,7 +426,7 @@ static void cmc_sweep_variant(unsigned variant, unsigned rs, unsigned rc, unsign
     uint64_t beats = reads ? cmc_beats(&t, t.cm_in_base) : cmc_beats(&t, t.cm_out_base);
     for (uint64_t index = 1;; index += stride) {
       if (index > beats) index = beats;
-      d = cm_copy(&t);
+      d = cmc_copy(&t);
       cmc_add(&d, kind, swept ? (unsigned)index : 0, variant);
       d = cm_copy(&next);
       cmc_add(&d, CMC_CLEAN, 0, variant);
@@ -428,10 +438,11 @@ static void cmc_sweep_variant(unsigned variant, unsigned rs, unsigned rc, unsign
 static void case_cm_err_sweep(void) {
   cmc_reset();
   new_ring_sized(0, 1024, EU_DESC_SIZE_LARGE);
-  cmc_sweep_variant(0, 301, 40, 0, 0, 64);
-  cmc_sweep_variant(1, 431, 22, 0, 2, 32);
-  cmc_sweep_variant(2, 563, 22, 1, 1, 32);
-  CC.variants = 3;
+  cmc_sweep_variant(0, 301, 40, 0, 0, 0, 48);
+  cmc_sweep_variant(1, 431, 22, 0, 2, 0, 32);
+  cmc_sweep_variant(2, 563, 22, 1, 1, 0, 32);
+  cmc_sweep_variant(3, 695, 22, 0, 1, 1, 32);
+  CC.variants = 4;
   cmc_expect();
   S.step            = 1;
   S.explicit_status = 1;
