@@ -10,6 +10,7 @@ COV_DIR  := $(BUILD)/coverage
 COV_SV   := $(sort $(wildcard dv/coverage/*.sv))
 COV_UNIT := dv/coverage/eu_fifo_cov.sv dv/coverage/eu_det_cov.sv dv/coverage/eu_ring_cov.sv
 COV_ANG  := dv/coverage/eu_ang_in_cov.sv dv/coverage/eu_ang_eng_cov.sv
+COV_CM   := dv/coverage/eu_cm_cov.sv
 
 ifeq ($(COVERAGE),1)
 COV_FLAGS    := --coverage-line --coverage-user -Wno-UNOPTFLAT dv/coverage/coverage.vlt
@@ -22,6 +23,10 @@ COV_RUN       = +verilator+coverage+file+$(BUILD)/$@/coverage.dat
 # top-level tests'. tb_ang_eng holds the engine under another name and does
 # not take them.
 tb_ang: COV_SRCS = $(COV_UNIT) $(COV_ANG)
+# tb_cm names its eu_cm as eu_top does too. It leaves out the CM_COMB points,
+# which count only where eu_thr applies the combination.
+tb_cm: COV_SRCS = $(COV_UNIT) $(COV_CM)
+tb_cm: COV_FLAGS += +define+EU_CM_COV_UNIT
 endif
 
 # The top-level build follows the switch and the cover points
