@@ -54,6 +54,22 @@ module tb_cm;
     EndReset
   } end_e;
 
+  // Phases of a map job, and what ends a case in one
+  typedef enum int {
+    PhaseAny,
+    PhaseIdle,
+    PhaseFirst,
+    PhaseUpdate,
+    PhaseHold,
+    PhaseWait
+  } phase_e;
+
+  typedef enum int {
+    CauseFlush,
+    CauseReadErr,
+    CauseWriteErr
+  } cause_e;
+
   typedef struct {
     string           name;
     run_e            run;
@@ -81,6 +97,9 @@ module tb_cm;
     int unsigned     hold_cycles;
     bit              expect_full;
     bit              expect_clash;
+    phase_e          stop_phase;
+    cause_e          cause;
+    int unsigned     inject_at;
   } case_t;
 
   typedef struct {
@@ -199,6 +218,8 @@ module tb_cm;
   int unsigned     rd_cmds_seen;
   int unsigned     bank_requests;
   longint unsigned cycles_in_case;
+  bit              rd_err_armed;
+  bit              ack_err_armed;
 
   task automatic fail(string text);
     errors++;
@@ -379,7 +400,8 @@ module tb_cm;
           };
           if (words == 1) rd_data.data[127:64] <= {$urandom(), $urandom()};
           rd_data.mask <= (words == 2) ? 4'b1111 : 4'b0011;
-          rd_data.err  <= 1'b0;
+          rd_data.err  <= rd_err_armed;
+          rd_err_armed = 1'b0;
           rd_data.last <= (data_row == rows - 1) && (first + words == cur.range_count);
           if (first + words == cur.range_count) begin
             data_row  = data_row + 1;
@@ -535,6 +557,8 @@ module tb_cm;
       if (ack_due_q.size() > 0 && ack_due_q[0] <= cycle) begin
         void'(ack_due_q.pop_front());
         wr_ack_valid <= 1'b1;
+        wr_ack_err   <= ack_err_armed;
+        ack_err_armed = 1'b0;
       end
     end
   end
@@ -570,6 +594,70 @@ module tb_cm;
       fail("map read with CM_INIT");
     end
   end
+
+  // ===========================================================================
+  // Errors and flushes by phase
+  // ===========================================================================
+
+  // eu_job flushes the block a few cycles after an error response, so an
+  // acknowledgement or a read beat carries an error only where a case
+  // injects one, and a flush follows it.
+
+  bit     event_seen;
+  phase_e event_phase;
+  phase_e flush_phase;
+  logic   flush_q;
+
+  function automatic phase_e dut_phase();
+    logic taking;
+    logic holding;
+    taking = u_dut.u_wr.fill_rows_q != '0;
+    holding = u_dut.u_wr.partial_q || (u_dut.u_wr.complete_q != '0) || (u_dut.u_wr.cmd_rows_q != '0)
+            || u_dut.u_wr.cmd_valid_q || (u_dut.u_wr.owed_q != '0);
+    if (taking && (u_dut.u_wr.fill_rows_q == u_dut.rows)
+        && (u_dut.u_wr.fill_left_q == cfg.range_count)) begin
+      return PhaseFirst;
+    end
+    if (taking) return PhaseUpdate;
+    if (holding) return PhaseHold;
+    if (u_dut.u_wr.acks_q != '0) return PhaseWait;
+    return PhaseIdle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!flush && ((rd_data_valid && rd_data.err) || (wr_ack_valid && wr_ack_err))) begin
+      if (!event_seen) event_phase = dut_phase();
+      event_seen = 1'b1;
+    end
+    if (flush && !flush_q) flush_phase = dut_phase();
+    flush_q <= flush;
+  end
+
+  // Waits for the case's phase, after inject_at cells, and injects its error.
+  // The flush is left to run_case.
+  task automatic provoke(longint limit);
+    longint start_cycle = cycle;
+    while (cycle - start_cycle < limit
+           && (dut_phase() != cur.stop_phase || cells_sent < cur.inject_at)) begin
+      @(posedge clk);
+    end
+    if (cur.stop_phase == PhaseFirst && cur.cause == CauseFlush) begin
+      while (cycle - start_cycle < limit && u_dut.u_queue.held_words == '0) @(posedge clk);
+    end
+    if (cur.cause != CauseFlush) begin
+      rd_err_armed  = (cur.cause == CauseReadErr);
+      ack_err_armed = (cur.cause == CauseWriteErr);
+      while (cycle - start_cycle < limit && !event_seen) @(posedge clk);
+      if (!event_seen) begin
+        fail($sformatf("no %s injected", cur.cause.name()));
+      end else if (event_phase != cur.stop_phase) begin
+        fail($sformatf(
+             "%s seen in %s, wanted %s", cur.cause.name(), event_phase.name(), cur.stop_phase.name()
+             ));
+      end
+      repeat ($urandom_range(3, 1)) @(posedge clk);
+    end
+  endtask
 
   // ===========================================================================
   // Case setup
@@ -688,6 +776,11 @@ module tb_cm;
     saw_writer_full  = 1'b0;
     saw_queue_full   = 1'b0;
     clashes          = 0;
+    rd_err_armed     = 1'b0;
+    ack_err_armed    = 1'b0;
+    event_seen       = 1'b0;
+    event_phase      = PhaseAny;
+    flush_phase      = PhaseAny;
     foreach (bank_written[bank, row]) bank_written[bank][row] = 1'b0;
     wr_row        = 0;
     wr_beat_index = 0;
@@ -769,8 +862,12 @@ module tb_cm;
       repeat (2) @(posedge clk);
       idle_check("the case");
     end else begin
-      while (cycle - start_cycle < limit && cells_sent < cur.stop_at) @(posedge clk);
-      repeat ($urandom_range(12)) @(posedge clk);
+      if (cur.stop_phase != PhaseAny) begin
+        provoke(limit);
+      end else begin
+        while (cycle - start_cycle < limit && cells_sent < cur.stop_at) @(posedge clk);
+        repeat ($urandom_range(12)) @(posedge clk);
+      end
       if (cur.finish == EndFlush) begin
         flush     <= 1'b1;
         models_on <= 1'b0;
@@ -778,6 +875,9 @@ module tb_cm;
         flush <= 1'b0;
         @(posedge clk);
         idle_check("the flush");
+        if (cur.stop_phase != PhaseAny && flush_phase != cur.stop_phase) begin
+          fail($sformatf("flush in %s, wanted %s", flush_phase.name(), cur.stop_phase.name()));
+        end
       end else begin
         rst_n     <= 1'b0;
         models_on <= 1'b0;
@@ -836,6 +936,9 @@ module tb_cm;
     c.hold_cycles  = 0;
     c.expect_full  = 1'b0;
     c.expect_clash = 1'b0;
+    c.stop_phase   = PhaseAny;
+    c.cause        = CauseFlush;
+    c.inject_at    = 0;
     return c;
   endfunction
 
@@ -1016,6 +1119,82 @@ module tb_cm;
     c             = base_case("after_reset");
     c.range_count = 200;
     c.stride      = 1600;
+    run_case(c);
+
+    // Map errors and flushes in each phase of a map job. Cells are held back
+    // in the first phase, and eu_wr stalls after the last cell for the hold.
+    c            = base_case("err_read_first");
+    c.finish     = EndFlush;
+    c.stop_phase = PhaseFirst;
+    c.cause      = CauseReadErr;
+    c.cell_gap   = 100;
+    run_case(c);
+
+    c.name  = "flush_first";
+    c.cause = CauseFlush;
+    run_case(c);
+
+    c             = base_case("err_read_update");
+    c.finish      = EndFlush;
+    c.stop_phase  = PhaseUpdate;
+    c.cause       = CauseReadErr;
+    c.inject_at   = 2000;
+    c.range_count = 300;
+    c.stride      = 2416;
+    c.cell_gap    = 0;
+    c.lat_min     = 120;
+    c.lat_max     = 200;
+    run_case(c);
+
+    c.name  = "err_write_update";
+    c.cause = CauseWriteErr;
+    run_case(c);
+
+    c.name  = "flush_update";
+    c.cause = CauseFlush;
+    run_case(c);
+
+    c             = base_case("err_write_hold");
+    c.finish      = EndFlush;
+    c.stop_phase  = PhaseHold;
+    c.cause       = CauseWriteErr;
+    c.range_count = 300;
+    c.stride      = 2416;
+    c.cell_gap    = 0;
+    c.wr_stall    = 0;
+    c.hold_at     = 32 * 300;
+    c.hold_cycles = 300;
+    run_case(c);
+
+    c.name  = "flush_hold";
+    c.cause = CauseFlush;
+    run_case(c);
+
+    c             = base_case("err_write_wait");
+    c.finish      = EndFlush;
+    c.stop_phase  = PhaseWait;
+    c.cause       = CauseWriteErr;
+    c.range_count = 151;
+    c.range_start = 1;
+    c.stride      = 1216;
+    run_case(c);
+
+    c.name  = "flush_wait";
+    c.cause = CauseFlush;
+    run_case(c);
+
+    c            = base_case("flush_idle");
+    c.run        = RunDoppler;
+    c.cells      = 3000;
+    c.finish     = EndFlush;
+    c.stop_phase = PhaseIdle;
+    c.inject_at  = 1500;
+    run_case(c);
+
+    c             = base_case("after_errors");
+    c.range_count = 151;
+    c.range_start = 5;
+    c.stride      = 1216;
     run_case(c);
 
     // Random
