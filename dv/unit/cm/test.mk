@@ -17,7 +17,8 @@ TESTS += tb_cm
 # Verilator's own make does not see the library, so the binary is removed to
 # have it linked again
 tb_cm: TB_TOP      = tb_cm
-tb_cm: TB_SRCS     = $(PKG_RTL) $(COMMON_RTL) $(CM_RTL) dv/unit/cm/tb_cm.sv dv/unit/cm/cm_ref.c \
+tb_cm: TB_SRCS     = $(PKG_RTL) $(COMMON_RTL) $(CM_RTL) dv/unit/cm/tb_cm.sv dv/formal/eu_cm_sva.sv \
+                     dv/unit/cm/cm_ref.c \
                      $(abspath $(CM_LIB))
 tb_cm: TB_INCLUDES = -LDFLAGS -lm
 tb_cm: $(CM_LIB)

@@ -1,0 +1,44 @@
+# eu_cm with its prefetch queue and map writer, free map reads, cells and
+# write engine, and the lent banks modelled at the tracked words.
+#
+# Assumptions:
+#   rst_ni is low in the first cycle only.
+#   The range pass rises with start_i and falls only while busy_o is low,
+#   as eu_job starts it with rng_start and ends it after the drain, which
+#   waits for every unit to be idle, or after a flush has emptied them.
+#   cfg_i changes only outside the range pass and while eu_cm is idle,
+#   because it is the job's shadow configuration. The proof is at small
+#   sizes: rows of 1 to 9 map words and 1 to 4 rows.
+#   Reservations are of whole words, 1 to 32 (one burst). Read data comes
+#   only in the range pass, one or two words a beat in the low lanes first,
+#   and never more words than were reserved since the start, except during
+#   a flush, as eu_rd realigns, keeps a client's data within its reservation
+#   and discards outstanding data in a flush.
+#   Cells, the threshold side and eu_wr's readiness and acknowledgements
+#   are free.
+#   Each lent bank returns, in the cycle after a read, the last word
+#   written at that row. eu_cm_sva assumes this at its tracked words only.
+#
+# The tracked words and bits are free constants of eu_cm_sva, so each
+# property holds for every word and bit.
+
+[tasks]
+queue
+writer
+loan
+
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -I @RTL@/common --top fv_cm @RTL@/eu_pkg.sv @RTL@/cm/eu_cm_queue.sv @RTL@/cm/eu_cm_upd.sv @RTL@/cm/eu_cm_wr.sv @RTL@/cm/eu_cm.sv @DV@/eu_cm_sva.sv @DV@/fv_cm.sv
+prep -top fv_cm
+queue: chformal -assert -remove c:* c:*.cm_queue_order c:*.cm_queue_credit c:*.cm_queue_banks c:cm_queue_lemma %u %u %u %d
+writer: chformal -assert -remove c:* c:*.cm_wr_order c:*.cm_wr_credit c:*.cm_wr_banks c:cm_wr_lemma* %u %u %u %d
+loan: chformal -assert -remove c:* c:*.cm_loan c:cm_loan_lemma %u %d
+memory_map
+opt_clean
