@@ -21,15 +21,31 @@
 #
 # The tracked words and bits are free constants of eu_cm_sva, so each
 # property holds for every word and bit.
+#
+# queue, wr and loan are proved by k-induction (depth 6) with the lemmas of
+# fv_cm.sv, which are proved with them. A planted fault usually breaks a
+# lemma first, in the base case or in induction, so the fault runs also use
+# queue_bmc, wr_bmc and loan_bmc, bounded runs of 20 cycles from reset with
+# the properties alone, which show each property failing. They are not
+# proofs and are not in make formal.
 
 [tasks]
 queue
-writer
+wr
 loan
+queue_bmc
+wr_bmc
+loan_bmc
 
 [options]
 mode prove
 depth 6
+queue_bmc: mode bmc
+queue_bmc: depth 40
+wr_bmc: mode bmc
+wr_bmc: depth 20
+loan_bmc: mode bmc
+loan_bmc: depth 20
 
 [engines]
 smtbmc bitwuzla
@@ -37,8 +53,11 @@ smtbmc bitwuzla
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I @RTL@/common --top fv_cm @RTL@/eu_pkg.sv @RTL@/cm/eu_cm_queue.sv @RTL@/cm/eu_cm_upd.sv @RTL@/cm/eu_cm_wr.sv @RTL@/cm/eu_cm.sv @DV@/eu_cm_sva.sv @DV@/fv_cm.sv
 prep -top fv_cm
-queue: chformal -assert -remove c:* c:*.cm_queue_order c:*.cm_queue_credit c:*.cm_queue_banks c:cm_queue_lemma %u %u %u %d
-writer: chformal -assert -remove c:* c:*.cm_wr_order c:*.cm_wr_credit c:*.cm_wr_banks c:cm_wr_lemma* %u %u %u %d
+queue: chformal -assert -remove c:* c:*.cm_queue_order c:*.cm_queue_credit c:*.cm_queue_banks c:cm_queue_lemma* %u %u %u %d
+wr: chformal -assert -remove c:* c:*.cm_wr_order c:*.cm_wr_credit c:*.cm_wr_banks c:cm_wr_lemma* %u %u %u %d
 loan: chformal -assert -remove c:* c:*.cm_loan c:cm_loan_lemma %u %d
+queue_bmc: chformal -assert -remove c:* c:*.cm_queue_order c:*.cm_queue_credit c:*.cm_queue_banks %u %u %d
+wr_bmc: chformal -assert -remove c:* c:*.cm_wr_order c:*.cm_wr_credit c:*.cm_wr_banks %u %u %d
+loan_bmc: chformal -assert -remove c:* c:*.cm_loan %d
 memory_map
 opt_clean

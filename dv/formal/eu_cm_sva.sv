@@ -10,45 +10,45 @@
 module eu_cm_sva
   import eu_pkg::*;
 (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input logic                                     flush_i,
-    input logic                                     start_i,
-    input logic                                     range_pass_i,
-    input logic                                     cm_en_i,
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       flush_i,
+    input logic                                       start_i,
+    input logic                                       range_pass_i,
+    input logic                                       cm_en_i,
     // map reads
-    input logic                                     rsv_fire_i,
-    input logic      [ RsvElemW-1:0]                rsv_elems_i,
-    input logic                                     data_valid_i,
-    input rd_beat_t                                 data_i,
+    input logic                                       rsv_fire_i,
+    input logic      [   RsvElemW-1:0]                rsv_elems_i,
+    input logic                                       data_valid_i,
+    input rd_beat_t                                   data_i,
     // queue banks and output
-    input bank_req_t [  CmBanks-1:0]                queue_req_i,
-    input logic      [  CmBanks-1:0][LoanWordW-1:0] queue_rdata_i,
-    input logic                                     word_valid_i,
-    input logic                                     word_ready_i,
-    input logic      [    CmMuW-1:0]                word_i,
-    input logic      [CmBanks/2-1:0]                queue_staged_i,
-    input logic      [CmBanks/2-1:0]                queue_held_i,
-    input logic      [CmBanks/2-1:0]                queue_write_i,
+    input bank_req_t [    CmBanks-1:0]                queue_req_i,
+    input logic      [    CmBanks-1:0][LoanWordW-1:0] queue_rdata_i,
+    input logic                                       word_valid_i,
+    input logic                                       word_ready_i,
+    input logic      [      CmMuW-1:0]                word_i,
+    input logic      [  CmBanks/2-1:0]                queue_staged_i,
+    input logic      [  CmBanks/2-1:0]                queue_held_i,
+    input logic      [  CmBanks/2-1:0]                queue_write_i,
     // writer input, banks and output
-    input logic                                     fill_i,
-    input logic      [    CmMuW-1:0]                fill_word_i,
-    input bank_req_t [CmWrBanks-1:0]                writer_req_i,
-    input logic      [CmWrBanks-1:0][LoanWordW-1:0] writer_rdata_i,
-    input logic                                     cmd_fire_i,
-    input wr_cmd_t                                  cmd_i,
-    input logic                                     beat_valid_i,
-    input logic                                     beat_fire_i,
-    input wr_beat_t                                 beat_i,
-    input logic      [CmWrBanks/2-1:0]              writer_arrive_i,
-    input logic      [CmWrBanks/2-1:0]              writer_read_i,
-    input logic                                     writer_clash_i,
-    input logic      [          3:0]                writer_complete_i,
-    input logic                                     writer_partial_i,
-    input logic      [          3:0]                writer_owed_i,
-    input logic                                     writer_cmd_valid_i,
-    input logic      [          3:0]                writer_cmd_beats_i,
-    input logic      [          3:0]                writer_staged_i
+    input logic                                       fill_i,
+    input logic      [      CmMuW-1:0]                fill_word_i,
+    input bank_req_t [  CmWrBanks-1:0]                writer_req_i,
+    input logic      [  CmWrBanks-1:0][LoanWordW-1:0] writer_rdata_i,
+    input logic                                       cmd_fire_i,
+    input wr_cmd_t                                    cmd_i,
+    input logic                                       beat_valid_i,
+    input logic                                       beat_fire_i,
+    input wr_beat_t                                   beat_i,
+    input logic      [CmWrBanks/2-1:0]                writer_arrive_i,
+    input logic      [CmWrBanks/2-1:0]                writer_read_i,
+    input logic                                       writer_clash_i,
+    input logic      [            3:0]                writer_complete_i,
+    input logic                                       writer_partial_i,
+    input logic      [            3:0]                writer_owed_i,
+    input logic                                       writer_cmd_valid_i,
+    input logic      [            3:0]                writer_cmd_beats_i,
+    input logic      [            3:0]                writer_staged_i
 );
 
   localparam int unsigned QueuePairs = CmBanks / 2;
@@ -140,15 +140,15 @@ module eu_cm_sva
   logic [       WaitW-1:0] yield_q;
 
   function automatic logic [WriterCountW-1:0] writer_next(input logic [WriterCountW-1:0] count,
-                                                         input logic step);
+                                                          input logic step);
     logic [WriterCountW:0] sum;
     sum = (WriterCountW + 1)'(count) + (WriterCountW + 1)'(step);
     return (sum >= (WriterCountW + 1)'(WriterWrap)) ? WriterCountW'(sum - WriterWrap)
                                                     : WriterCountW'(sum);
   endfunction
 
-  assign beat_low     = beat_i.strb[0];
-  assign beat_high    = beat_i.strb[HalfBytes];
+  assign beat_low = beat_i.strb[0];
+  assign beat_high = beat_i.strb[HalfBytes];
   assign emptied_high = writer_next(emptied_q, beat_low);
   assign writer_held  = (filled_q >= emptied_q) ? filled_q - emptied_q
                                                 : WriterCountW'(WriterWrap) - emptied_q + filled_q;
@@ -273,12 +273,12 @@ module eu_cm_sva
   end
 
   // Queue word and its bank bit
-  logic [ QueuePairW-1:0] queue_pair;
-  logic [   LoanRowW-1:0] queue_row;
-  logic [$clog2(CmBanks)-1:0] queue_bank;
+  logic [       QueuePairW-1:0] queue_pair;
+  logic [         LoanRowW-1:0] queue_row;
+  logic [  $clog2(CmBanks)-1:0] queue_bank;
   logic [$clog2(LoanWordW)-1:0] queue_bank_bit;
-  logic                   queue_have_q;
-  logic                   queue_value_q;
+  logic                         queue_have_q;
+  logic                         queue_value_q;
 
   assign queue_pair     = queue_track_q[QueuePairW-1:0];
   assign queue_row      = queue_track_q[QueueWordW-1:QueuePairW];
@@ -302,13 +302,13 @@ module eu_cm_sva
   end
 
   // Writer word and its bank bit
-  logic [  WriterCountW-1:0] writer_slot;
-  logic [               1:0] writer_pair;
-  logic [               2:0] writer_row;
-  logic [               2:0] writer_bank;
+  logic [     WriterCountW-1:0] writer_slot;
+  logic [                  1:0] writer_pair;
+  logic [                  2:0] writer_row;
+  logic [                  2:0] writer_bank;
   logic [$clog2(LoanWordW)-1:0] writer_bank_bit;
-  logic                      writer_have_q;
-  logic                      writer_value_q;
+  logic                         writer_have_q;
+  logic                         writer_value_q;
 
   assign writer_slot = (writer_track_q >= WriterCountW'(WriterSlots))
                      ? writer_track_q - WriterCountW'(WriterSlots) : writer_track_q;
@@ -411,8 +411,8 @@ module eu_cm_sva
 
   // Simulation checks every word against a copy of the stores in order
 
-  logic [CmMuW-1:0] queue_words [$];
-  logic [CmMuW-1:0] writer_words[$];
+  logic [CmMuW-1:0] queue_words    [$];
+  logic [CmMuW-1:0] writer_words   [$];
   logic             queue_data_ok;
   logic             writer_data_ok;
 
@@ -457,8 +457,10 @@ module eu_cm_sva
 
   cm_loan :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cm_loan_ok)
-  else $error("%m: cm_loan, banks %h and %h requested outside the loan", queue_requests,
-              writer_requests);
+  else
+    $error(
+        "%m: cm_loan, banks %h and %h requested outside the loan", queue_requests, writer_requests
+    );
 
   cm_queue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_data_ok)
@@ -490,49 +492,54 @@ module eu_cm_sva
 
   cm_wr_banks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cm_wr_banks_ok)
-  else $error("%m: cm_wr_banks, pairs %b written and %b read, yield %0d", writer_arrive_i,
-              writer_read_i, yield_q);
+  else
+    $error(
+        "%m: cm_wr_banks, pairs %b written and %b read, yield %0d",
+        writer_arrive_i,
+        writer_read_i,
+        yield_q
+    );
 
 `endif
 
 endmodule
 
 bind eu_cm eu_cm_sva u_cm_sva (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .flush_i           (flush_i),
-    .start_i           (start),
-    .range_pass_i      (range_pass_i),
-    .cm_en_i           (cfg_i.cm_en),
-    .rsv_fire_i        (rd_rsv_valid_i && rd_rsv_ready_o),
-    .rsv_elems_i       (rd_rsv_i.elems),
-    .data_valid_i      (rd_data_valid_i),
-    .data_i            (rd_data_i),
-    .queue_req_i       (bank_req_o),
-    .queue_rdata_i     (bank_rdata_i),
-    .word_valid_i      (word_valid),
-    .word_ready_i      (word_ready),
-    .word_i            (word),
-    .queue_staged_i    (u_queue.staged),
-    .queue_held_i      (u_queue.held_q),
-    .queue_write_i     (u_queue.write),
-    .fill_i            (cell_take && map_cell),
-    .fill_word_i       (mu),
-    .writer_req_i      (wr_bank_req_o),
-    .writer_rdata_i    (wr_bank_rdata_i),
-    .cmd_fire_i        (wr_cmd_valid_o && wr_cmd_ready_i),
-    .cmd_i             (wr_cmd_o),
-    .beat_valid_i      (wr_beat_valid_o),
-    .beat_fire_i       (wr_beat_valid_o && wr_beat_ready_i),
-    .beat_i            (wr_beat_o),
-    .writer_arrive_i   (u_wr.arrive),
-    .writer_read_i     (u_wr.read_use),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .flush_i(flush_i),
+    .start_i(start),
+    .range_pass_i(range_pass_i),
+    .cm_en_i(cfg_i.cm_en),
+    .rsv_fire_i(rd_rsv_valid_i && rd_rsv_ready_o),
+    .rsv_elems_i(rd_rsv_i.elems),
+    .data_valid_i(rd_data_valid_i),
+    .data_i(rd_data_i),
+    .queue_req_i(bank_req_o),
+    .queue_rdata_i(bank_rdata_i),
+    .word_valid_i(word_valid),
+    .word_ready_i(word_ready),
+    .word_i(word),
+    .queue_staged_i(u_queue.staged),
+    .queue_held_i(u_queue.held_q),
+    .queue_write_i(u_queue.write),
+    .fill_i(cell_take && map_cell),
+    .fill_word_i(mu),
+    .writer_req_i(wr_bank_req_o),
+    .writer_rdata_i(wr_bank_rdata_i),
+    .cmd_fire_i(wr_cmd_valid_o && wr_cmd_ready_i),
+    .cmd_i(wr_cmd_o),
+    .beat_valid_i(wr_beat_valid_o),
+    .beat_fire_i(wr_beat_valid_o && wr_beat_ready_i),
+    .beat_i(wr_beat_o),
+    .writer_arrive_i(u_wr.arrive),
+    .writer_read_i(u_wr.read_use),
     .writer_clash_i    (u_wr.read_clash && (32'(u_wr.complete_q) > 32'(u_wr.staged))
                         && (32'(u_wr.staged) < 2 + 32'(u_wr.beat_fire))),
-    .writer_complete_i (u_wr.complete_q),
-    .writer_partial_i  (u_wr.partial_q),
-    .writer_owed_i     (u_wr.owed_q),
+    .writer_complete_i(u_wr.complete_q),
+    .writer_partial_i(u_wr.partial_q),
+    .writer_owed_i(u_wr.owed_q),
     .writer_cmd_valid_i(u_wr.cmd_valid_q),
     .writer_cmd_beats_i(u_wr.cmd_beats_q),
-    .writer_staged_i   (u_wr.staged)
+    .writer_staged_i(u_wr.staged)
 );

@@ -7,7 +7,8 @@ FORMAL_PROOFS := fifo_flop:fifo:flop fifo_ram:fifo:ram arb_five:arb:five arb_fou
                  wr_shape:wr:shape wr_client:wr:client wr_split:wr:split wr_wdata:wr:wdata \
                  wr_ack:wr:ack wr_flush:wr:flush rd_outstanding:rd:outstanding \
                  rd_route:rd:route rd_flush:rd:flush job_once:job:prove \
-                 nci_loan:nci:loan nci_banks:nci:banks ang_loan:ang:loan ang_banks:ang:banks
+                 nci_loan:nci:loan nci_banks:nci:banks ang_loan:ang:loan ang_banks:ang:banks \
+                 loan_owner:loan:owner cm_loan:cm:loan cm_queue:cm:queue cm_wr:cm:wr
 
 FORMAL_NAMES   := $(foreach proof,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(proof))))
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_NAMES))

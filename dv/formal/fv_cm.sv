@@ -9,27 +9,27 @@ module fv_cm
     parameter int unsigned FftLog2Max  = 2,
     parameter int unsigned RsvWordsMax = 32
 ) (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input cfg_t                                     cfg_i,
-    input logic                                     start_i,
-    input logic                                     flush_i,
-    input logic                                     range_pass_i,
-    input logic                                     rd_grant_i,
-    input logic                                     rd_cmd_ready_i,
-    input logic                                     rd_rsv_valid_i,
-    input rd_rsv_t                                  rd_rsv_i,
-    input logic                                     rd_data_valid_i,
-    input rd_beat_t                                 rd_data_i,
-    input logic                                     cell_valid_i,
-    input cfe_out_t                                 cell_i,
-    input logic                                     cell_ready_i,
-    input logic                                     wr_cmd_ready_i,
-    input logic                                     wr_beat_ready_i,
-    input logic                                     wr_ack_valid_i,
-    input logic                                     wr_ack_err_i,
-    input logic      [  CmBanks-1:0][LoanWordW-1:0] bank_rdata_i,
-    input logic      [CmWrBanks-1:0][LoanWordW-1:0] wr_bank_rdata_i
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input cfg_t                                    cfg_i,
+    input logic                                    start_i,
+    input logic                                    flush_i,
+    input logic                                    range_pass_i,
+    input logic                                    rd_grant_i,
+    input logic                                    rd_cmd_ready_i,
+    input logic                                    rd_rsv_valid_i,
+    input rd_rsv_t                                 rd_rsv_i,
+    input logic                                    rd_data_valid_i,
+    input rd_beat_t                                rd_data_i,
+    input logic                                    cell_valid_i,
+    input cfe_out_t                                cell_i,
+    input logic                                    cell_ready_i,
+    input logic                                    wr_cmd_ready_i,
+    input logic                                    wr_beat_ready_i,
+    input logic                                    wr_ack_valid_i,
+    input logic                                    wr_ack_err_i,
+    input logic     [  CmBanks-1:0][LoanWordW-1:0] bank_rdata_i,
+    input logic     [CmWrBanks-1:0][LoanWordW-1:0] wr_bank_rdata_i
 );
 
   localparam int unsigned CountW = 12;
@@ -109,7 +109,8 @@ module fv_cm
 
   // The range pass starts with start_i and ends, as eu_job ends it, only
   // once the unit is idle. The configuration is the job's shadow copy, so
-  // it changes only between range passes, and its geometry is kept small.
+  // it changes only between range passes, CM_INIT comes only with CM_EN, as
+  // eu_job decodes it, and the geometry is kept small.
   logic range_pass_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -133,6 +134,7 @@ module fv_cm
     if (range_pass_q && !range_pass_i) begin
       assume (!busy);
     end
+    assume (!cfg_i.cm_init || cfg_i.cm_en);
     assume ((cfg_i.range_count != '0) && (32'(cfg_i.range_count) <= RowWordsMax));
     assume (32'(cfg_i.fft_log2) <= FftLog2Max);
   end
@@ -187,7 +189,8 @@ module fv_cm
   // is proved with cm_loan and makes it inductive.
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cm_loan_lemma : assert ((!(u_dut.u_queue.busy_o || u_dut.u_wr.busy_o)
+      cm_loan_lemma :
+      assert ((!(u_dut.u_queue.busy_o || u_dut.u_wr.busy_o)
                                || (range_pass_i && cfg_i.cm_en))
                               && (!u_dut.u_queue.fetch_q
                                   || ((range_pass_i || range_pass_q) && cfg_i.cm_en)));
@@ -206,24 +209,24 @@ module fv_cm
 
   typedef logic [QueuePtrW-1:0] queue_ptr_t;
 
-  queue_ptr_t queue_track;
-  queue_ptr_t queue_read_word;
-  logic [1:0] queue_pair;
-  logic       queue_recent;
-  logic       queue_pending;
-  logic       queue_window;
-  logic       queue_rows_ok;
-  logic       queue_lemma_ok;
+  queue_ptr_t       queue_track;
+  queue_ptr_t       queue_read_word;
+  logic       [1:0] queue_pair;
+  logic             queue_recent;
+  logic             queue_pending;
+  logic             queue_window;
+  logic             queue_rows_ok;
+  queue_ptr_t       queue_held;
 
-  assign queue_track     = u_dut.u_cm_sva.queue_track_q;
-  assign queue_pair      = queue_track[1:0];
+  assign queue_track = u_dut.u_cm_sva.queue_track_q;
+  assign queue_pair = queue_track[1:0];
   assign queue_read_word = u_dut.u_queue.land_q + QueuePtrW'(u_dut.u_queue.due_q);
   assign queue_recent    = (queue_ptr_t'(u_dut.u_queue.cap_q - queue_track) != '0)
                         && (queue_ptr_t'(u_dut.u_queue.cap_q - queue_track) <= QueuePtrW'(4));
   assign queue_pending   = queue_recent && (u_dut.u_queue.held_q[queue_pair]
                            || (u_dut.u_queue.req_q[queue_pair] && u_dut.u_queue.we_q[queue_pair]));
-  assign queue_window    = queue_ptr_t'(queue_track - u_dut.u_queue.land_q)
-                         < queue_ptr_t'(u_dut.u_queue.cap_q - u_dut.u_queue.land_q);
+  assign queue_held = u_dut.u_queue.cap_q - u_dut.u_queue.land_q;
+  assign queue_window = queue_ptr_t'(queue_track - u_dut.u_queue.land_q) < queue_held;
 
   // A pair is written only with the latest word staged on it
   always_comb begin
@@ -241,41 +244,58 @@ module fv_cm
     end
   end
 
-  assign queue_lemma_ok =
-      (u_dut.u_cm_sva.received_q == u_dut.u_queue.cap_q)
-   && (u_dut.u_cm_sva.landed_q == u_dut.u_queue.land_q)
-   && (32'(u_dut.u_cm_sva.credit_q) == 32'(u_dut.u_queue.used_q))
-   && (32'(pending_q) + 32'(queue_ptr_t'(u_dut.u_queue.cap_q - u_dut.u_queue.land_q))
-       == 32'(u_dut.u_queue.used_q))
-   && ((u_dut.u_queue.used_q == '0) || u_dut.u_queue.fetch_q)
-   // words held back and the front
-   && ((u_dut.u_queue.held_q & (u_dut.u_queue.held_q - 1'b1)) == '0)
-   && ((u_dut.u_queue.held_q == '0) ? (u_dut.u_queue.front_q == u_dut.u_queue.cap_q)
-       : (u_dut.u_queue.held_q[u_dut.u_queue.front_q[1:0]]
-          && (queue_ptr_t'(u_dut.u_queue.cap_q - u_dut.u_queue.front_q) inside {1, 2})))
-   && (queue_ptr_t'(u_dut.u_queue.front_q - u_dut.u_queue.land_q)
-       <= queue_ptr_t'(u_dut.u_queue.cap_q - u_dut.u_queue.land_q))
-   && queue_rows_ok
-   // reads in flight
-   && (!u_dut.u_queue.due_q || (u_dut.u_queue.land_q != u_dut.u_queue.front_q))
-   && (!u_dut.u_queue.read_q
-       || (u_dut.u_queue.req_q[queue_read_word[1:0]] && !u_dut.u_queue.we_q[queue_read_word[1:0]]
-           && (u_dut.u_queue.row_q[queue_read_word[1:0]] == queue_read_word[QueuePtrW-2:2])
-           && (queue_ptr_t'(queue_read_word - u_dut.u_queue.land_q)
-               < queue_ptr_t'(u_dut.u_queue.front_q - u_dut.u_queue.land_q))))
-   && (!(u_dut.u_queue.due_q && (u_dut.u_queue.land_q == queue_track))
-       || u_dut.u_cm_sva.queue_read_q)
-   // the tracked word
-   && (u_dut.u_cm_sva.queue_have_q == queue_window)
-   && (!(u_dut.u_cm_sva.queue_have_q && queue_recent)
-       || (u_dut.u_queue.stage_q[queue_pair][u_dut.u_cm_sva.queue_bit_q]
-           == u_dut.u_cm_sva.queue_value_q))
-   && (!u_dut.u_cm_sva.queue_have_q || queue_pending
-       || (u_dut.u_cm_sva.queue_store_q == u_dut.u_cm_sva.queue_value_q));
+  logic queue_counts_ok;
+  logic queue_front_ok;
+  logic queue_reads_ok;
+  logic queue_word_ok;
+
+  assign queue_counts_ok = (u_dut.u_cm_sva.received_q == u_dut.u_queue.cap_q)
+                        && (u_dut.u_cm_sva.landed_q == u_dut.u_queue.land_q)
+                        && (32'(u_dut.u_cm_sva.credit_q) == 32'(u_dut.u_queue.used_q))
+                        && (32'(pending_q) + 32'(queue_held) == 32'(u_dut.u_queue.used_q))
+                        && ((u_dut.u_queue.used_q == '0) || u_dut.u_queue.fetch_q);
+
+  // The word held back, if any, is the front, one or two words behind the
+  // capture
+  assign queue_front_ok = ((u_dut.u_queue.held_q & (u_dut.u_queue.held_q - 1'b1)) == '0)
+                       && ((u_dut.u_queue.held_q == '0)
+                           ? (u_dut.u_queue.front_q == u_dut.u_queue.cap_q)
+                           : (u_dut.u_queue.held_q[u_dut.u_queue.front_q[1:0]]
+                              && (queue_ptr_t'(u_dut.u_queue.cap_q - u_dut.u_queue.front_q)
+                                  inside {1, 2})))
+                       && (queue_ptr_t'(u_dut.u_queue.front_q - u_dut.u_queue.land_q)
+                           <= queue_held)
+                       && queue_rows_ok;
+
+  // The read at the banks is of the word after the one landing, and both
+  // lie before the front
+  assign queue_reads_ok = (!u_dut.u_queue.due_q
+                           || (u_dut.u_queue.land_q != u_dut.u_queue.front_q))
+                       && (!u_dut.u_queue.read_q
+                           || (u_dut.u_queue.req_q[queue_read_word[1:0]]
+                               && !u_dut.u_queue.we_q[queue_read_word[1:0]]
+                               && (u_dut.u_queue.row_q[queue_read_word[1:0]]
+                                   == queue_read_word[QueuePtrW-2:2])
+                               && (queue_ptr_t'(queue_read_word - u_dut.u_queue.land_q)
+                                   < queue_ptr_t'(u_dut.u_queue.front_q - u_dut.u_queue.land_q))))
+                       && (!(u_dut.u_queue.due_q && (u_dut.u_queue.land_q == queue_track))
+                           || u_dut.u_cm_sva.queue_read_q);
+
+  // The tracked word is in its staging register until it is written, and
+  // in its bank from then on
+  assign queue_word_ok = (u_dut.u_cm_sva.queue_have_q == queue_window)
+                      && (!(u_dut.u_cm_sva.queue_have_q && queue_recent)
+                          || (u_dut.u_queue.stage_q[queue_pair][u_dut.u_cm_sva.queue_bit_q]
+                              == u_dut.u_cm_sva.queue_value_q))
+                      && (!u_dut.u_cm_sva.queue_have_q || queue_pending
+                          || (u_dut.u_cm_sva.queue_store_q == u_dut.u_cm_sva.queue_value_q));
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cm_queue_lemma : assert (queue_lemma_ok);
+      cm_queue_lemma_counts : assert (queue_counts_ok);
+      cm_queue_lemma_front : assert (queue_front_ok);
+      cm_queue_lemma_reads : assert (queue_reads_ok);
+      cm_queue_lemma_word : assert (queue_word_ok);
     end
   end
 
@@ -325,22 +345,22 @@ module fv_cm
     return row;
   endfunction
 
-  index_t     wr_filled;
-  index_t     wr_emptied;
-  index_t     wr_track;
-  index_t     wr_read;
-  index_t     wr_issue_first;
-  index_t     wr_due_first;
-  index_t     wr_place_first [2];
-  logic [1:0] wr_place_words [2];
-  logic [1:0] wr_due_words;
-  logic [1:0] wr_issue_words;
-  logic [4:0] wr_out_words;
-  logic       wr_have;
-  logic       wr_pending;
-  logic       wr_walk_ok;
-  logic       wr_places_ok;
-  logic       wr_reads_ok;
+  index_t       wr_filled;
+  index_t       wr_emptied;
+  index_t       wr_track;
+  index_t       wr_read;
+  index_t       wr_issue_first;
+  index_t       wr_due_first;
+  index_t       wr_place_first [2];
+  logic   [1:0] wr_place_words [2];
+  logic   [1:0] wr_due_words;
+  logic   [1:0] wr_issue_words;
+  logic   [4:0] wr_out_words;
+  logic         wr_have;
+  logic         wr_pending;
+  logic         wr_walk_ok;
+  logic         wr_places_ok;
+  logic         wr_reads_ok;
 
   assign wr_filled  = u_dut.u_cm_sva.filled_q;
   assign wr_emptied = u_dut.u_cm_sva.emptied_q;
@@ -358,13 +378,13 @@ module fv_cm
         wr_out_words = wr_out_words + 5'(wr_place_words[place]);
       end
     end
-    wr_due_words   = u_dut.u_wr.due_q ? 2'($countones(u_dut.u_wr.due_low_q))
-                                        + 2'($countones(u_dut.u_wr.due_high_q)) : '0;
-    wr_issue_words = u_dut.u_wr.issue_q ? 2'($countones(u_dut.u_wr.issue_low_q))
-                                          + 2'($countones(u_dut.u_wr.issue_high_q)) : '0;
-    wr_due_first   = index_add(wr_emptied, int'(wr_out_words));
+    wr_due_words = u_dut.u_wr.due_q ?
+        2'($countones(u_dut.u_wr.due_low_q)) + 2'($countones(u_dut.u_wr.due_high_q)) : '0;
+    wr_issue_words = u_dut.u_wr.issue_q ?
+        2'($countones(u_dut.u_wr.issue_low_q)) + 2'($countones(u_dut.u_wr.issue_high_q)) : '0;
+    wr_due_first = index_add(wr_emptied, int'(wr_out_words));
     wr_issue_first = index_add(wr_due_first, int'(wr_due_words));
-    wr_read        = index_add(wr_issue_first, int'(wr_issue_words));
+    wr_read = index_add(wr_issue_first, int'(wr_issue_words));
   end
 
   // Beats of the fill's row not yet complete
@@ -424,9 +444,9 @@ module fv_cm
           wr_places_ok &= wr_have && (u_dut.u_wr.out_q[place].low[u_dut.u_cm_sva.writer_bit_q]
                                       == u_dut.u_cm_sva.writer_value_q);
         end
-        if (u_dut.u_wr.out_q[place].high_valid
-            && (index_add(wr_place_first[place], int'(u_dut.u_wr.out_q[place].low_valid))
-                == wr_track)) begin
+        if (u_dut.u_wr.out_q[place].high_valid && (index_add(
+                wr_place_first[place], int'(u_dut.u_wr.out_q[place].low_valid)
+            ) == wr_track)) begin
           wr_places_ok &= wr_have && (u_dut.u_wr.out_q[place].high[u_dut.u_cm_sva.writer_bit_q]
                                       == u_dut.u_cm_sva.writer_value_q);
         end
@@ -443,19 +463,34 @@ module fv_cm
       high_word = index_add(wr_issue_first, int'(u_dut.u_wr.issue_low_q != '0));
       wr_reads_ok &= (u_dut.u_wr.issue_high_q != '0) || (u_dut.u_wr.issue_low_q != '0);
       if (u_dut.u_wr.issue_low_q != '0) begin
-        wr_reads_ok &= (u_dut.u_wr.issue_low_q == 3'(1 << pair_of(wr_issue_first)))
-                    && u_dut.u_wr.req_q[pair_of(wr_issue_first)]
-                    && !u_dut.u_wr.we_q[pair_of(wr_issue_first)]
-                    && (u_dut.u_wr.addr_q[pair_of(wr_issue_first)] == row_of(wr_issue_first));
+        wr_reads_ok &= (u_dut.u_wr.issue_low_q == 3'(1 << pair_of(
+            wr_issue_first
+        ))) && u_dut.u_wr.req_q[pair_of(
+            wr_issue_first
+        )] && !u_dut.u_wr.we_q[pair_of(
+            wr_issue_first
+        )] && (u_dut.u_wr.addr_q[pair_of(
+            wr_issue_first
+        )] == row_of(
+            wr_issue_first
+        ));
         if (wr_issue_first == wr_track) begin
           wr_reads_ok &= wr_have && !wr_pending
                       && (u_dut.u_cm_sva.writer_store_q == u_dut.u_cm_sva.writer_value_q);
         end
       end
       if (u_dut.u_wr.issue_high_q != '0) begin
-        wr_reads_ok &= (u_dut.u_wr.issue_high_q == 3'(1 << pair_of(high_word)))
-                    && u_dut.u_wr.req_q[pair_of(high_word)] && !u_dut.u_wr.we_q[pair_of(high_word)]
-                    && (u_dut.u_wr.addr_q[pair_of(high_word)] == row_of(high_word));
+        wr_reads_ok &= (u_dut.u_wr.issue_high_q == 3'(1 << pair_of(
+            high_word
+        ))) && u_dut.u_wr.req_q[pair_of(
+            high_word
+        )] && !u_dut.u_wr.we_q[pair_of(
+            high_word
+        )] && (u_dut.u_wr.addr_q[pair_of(
+            high_word
+        )] == row_of(
+            high_word
+        ));
         if (high_word == wr_track) begin
           wr_reads_ok &= wr_have && !wr_pending
                       && (u_dut.u_cm_sva.writer_store_q == u_dut.u_cm_sva.writer_value_q);
@@ -483,8 +518,9 @@ module fv_cm
   end
 
   // The word filled in the last cycle is written in this one
-  assign wr_pending = wr_have && (u_dut.u_wr.we_q != '0)
-                   && (wr_track == index_sub(wr_filled, index_t'(1)));
+  assign wr_pending = wr_have && (u_dut.u_wr.we_q != '0) && (wr_track == index_sub(
+      wr_filled, index_t'(1)
+  ));
 
   logic wr_counts_ok;
   logic wr_banks_ok;
@@ -492,34 +528,46 @@ module fv_cm
 
   assign wr_counts_ok =
       (32'(wr_filled) < WrapWords) && (32'(wr_emptied) < WrapWords)
-   && (u_dut.u_wr.fill_pair_q == pair_of(wr_filled)) && (u_dut.u_wr.fill_row_q == row_of(wr_filled))
-   && (u_dut.u_wr.read_pair_q == pair_of(wr_read)) && (u_dut.u_wr.read_row_q == row_of(wr_read))
-   && (index_sub(wr_read, wr_emptied) <= index_sub(wr_filled, wr_emptied))
-   && (32'(index_sub(wr_filled, wr_emptied)) <= 2 * 8)
-   && (u_dut.u_wr.out_count_q <= 2'd2)
-   && (u_dut.u_wr.owed_q <= u_dut.u_wr.complete_q)
-   && (!u_dut.u_wr.cmd_valid_q || (u_dut.u_wr.cmd_beats_q inside {[1 : 4]}))
-   && ((u_dut.u_wr.cmd_rows_q == '0)
-       || ((u_dut.u_wr.cmd_left_q != '0) && (u_dut.u_wr.cmd_left_q <= u_dut.u_wr.row_beats)));
+   && (u_dut.u_wr.fill_pair_q == pair_of(
+      wr_filled
+  )) && (u_dut.u_wr.fill_row_q == row_of(
+      wr_filled
+  )) && (u_dut.u_wr.read_pair_q == pair_of(
+      wr_read
+  )) && (u_dut.u_wr.read_row_q == row_of(
+      wr_read
+  )) && (index_sub(
+      wr_read, wr_emptied
+  ) <= index_sub(
+      wr_filled, wr_emptied
+  )) && (32'(index_sub(
+      wr_filled, wr_emptied
+  )) <= 2 * 8) && (u_dut.u_wr.out_count_q <= 2'd2) && (u_dut.u_wr.owed_q <= u_dut.u_wr.complete_q)
+      && (!u_dut.u_wr.cmd_valid_q || (u_dut.u_wr.cmd_beats_q inside {[1 : 4]})) &&
+      ((u_dut.u_wr.cmd_rows_q == '0) ||
+       ((u_dut.u_wr.cmd_left_q != '0) && (u_dut.u_wr.cmd_left_q <= u_dut.u_wr.row_beats)));
 
   // the bank write of the last word filled, and the reads of the issued beat
-  assign wr_banks_ok =
-      ((u_dut.u_wr.we_q == '0)
-       || ((u_dut.u_wr.we_q == 3'(1 << pair_of(index_sub(wr_filled, index_t'(1)))))
-           && ((u_dut.u_wr.req_q & u_dut.u_wr.we_q) == u_dut.u_wr.we_q)
-           && (u_dut.u_wr.addr_q[pair_of(index_sub(wr_filled, index_t'(1)))]
-               == row_of(index_sub(wr_filled, index_t'(1))))
-           && (wr_filled != wr_emptied)))
-   && ((u_dut.u_wr.req_q & ~u_dut.u_wr.we_q)
-       == ((u_dut.u_wr.issue_q ? (u_dut.u_wr.issue_low_q | u_dut.u_wr.issue_high_q) : '0)));
+  assign wr_banks_ok = ((u_dut.u_wr.we_q == '0) || ((u_dut.u_wr.we_q == 3'(1 << pair_of(
+      index_sub(wr_filled, index_t'(1))
+  ))) && ((u_dut.u_wr.req_q & u_dut.u_wr.we_q) == u_dut.u_wr.we_q) && (u_dut.u_wr.addr_q[pair_of(
+      index_sub(wr_filled, index_t'(1))
+  )] == row_of(
+      index_sub(wr_filled, index_t'(1))
+  )) && (wr_filled != wr_emptied))) &&
+      ((u_dut.u_wr.req_q & ~u_dut.u_wr.we_q) ==
+       ((u_dut.u_wr.issue_q ? (u_dut.u_wr.issue_low_q | u_dut.u_wr.issue_high_q) : '0)));
 
-  assign wr_word_ok =
-      (wr_have == (index_sub(wr_track, wr_emptied) < index_sub(wr_filled, wr_emptied)))
-   && (!wr_pending
-       || (u_dut.u_wr.wdata_q[u_dut.u_cm_sva.writer_bit_q] == u_dut.u_cm_sva.writer_value_q))
-   && (!wr_have || wr_pending
-       || (index_sub(wr_track, wr_emptied) < index_sub(wr_read, wr_emptied))
-       || (u_dut.u_cm_sva.writer_store_q == u_dut.u_cm_sva.writer_value_q));
+  assign wr_word_ok = (wr_have == (index_sub(
+      wr_track, wr_emptied
+  ) < index_sub(
+      wr_filled, wr_emptied
+  ))) && (!wr_pending || (u_dut.u_wr.wdata_q[u_dut.u_cm_sva.writer_bit_q] ==
+                          u_dut.u_cm_sva.writer_value_q)) && (!wr_have || wr_pending || (index_sub(
+      wr_track, wr_emptied
+  ) < index_sub(
+      wr_read, wr_emptied
+  )) || (u_dut.u_cm_sva.writer_store_q == u_dut.u_cm_sva.writer_value_q));
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin

@@ -5,26 +5,26 @@
 module fv_loan
   import eu_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  psel_i,
-    input logic                  penable_i,
-    input logic                  pwrite_i,
-    input logic [ApbAddrW-1:0]   paddr_i,
-    input logic [ApbDataW-1:0]   pwdata_i,
-    input logic [3:0]            pstrb_i,
-    input logic [2:0]            pprot_i,
-    input logic                  awready_i,
-    input logic                  wready_i,
-    input logic [AxiIdW-1:0]     bid_i,
-    input logic [1:0]            bresp_i,
-    input logic                  bvalid_i,
-    input logic                  arready_i,
-    input logic [AxiIdW-1:0]     rid_i,
-    input logic [AxiDataW-1:0]   rdata_i,
-    input logic [1:0]            rresp_i,
-    input logic                  rlast_i,
-    input logic                  rvalid_i
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                psel_i,
+    input logic                penable_i,
+    input logic                pwrite_i,
+    input logic [ApbAddrW-1:0] paddr_i,
+    input logic [ApbDataW-1:0] pwdata_i,
+    input logic [         3:0] pstrb_i,
+    input logic [         2:0] pprot_i,
+    input logic                awready_i,
+    input logic                wready_i,
+    input logic [  AxiIdW-1:0] bid_i,
+    input logic [         1:0] bresp_i,
+    input logic                bvalid_i,
+    input logic                arready_i,
+    input logic [  AxiIdW-1:0] rid_i,
+    input logic [AxiDataW-1:0] rdata_i,
+    input logic [         1:0] rresp_i,
+    input logic                rlast_i,
+    input logic                rvalid_i
 );
 
   // ===========================================================================
@@ -45,38 +45,38 @@ module fv_loan
   // Design
   // ===========================================================================
 
-  logic                  pready;
-  logic [ApbDataW-1:0]   prdata;
-  logic                  pslverr;
-  logic [AxiIdW-1:0]     awid;
-  logic [AxiAddrW-1:0]   awaddr;
-  logic [AxiLenW-1:0]    awlen;
-  logic [2:0]            awsize;
-  logic [1:0]            awburst;
-  logic                  awlock;
-  logic [3:0]            awcache;
-  logic [2:0]            awprot;
-  logic [3:0]            awqos;
-  logic [3:0]            awregion;
-  logic                  awvalid;
-  logic [AxiDataW-1:0]   wdata;
-  logic [AxiStrbW-1:0]   wstrb;
-  logic                  wlast;
-  logic                  wvalid;
-  logic                  bready;
-  logic [AxiIdW-1:0]     arid;
-  logic [AxiAddrW-1:0]   araddr;
-  logic [AxiLenW-1:0]    arlen;
-  logic [2:0]            arsize;
-  logic [1:0]            arburst;
-  logic                  arlock;
-  logic [3:0]            arcache;
-  logic [2:0]            arprot;
-  logic [3:0]            arqos;
-  logic [3:0]            arregion;
-  logic                  arvalid;
-  logic                  rready;
-  logic                  irq;
+  logic                pready;
+  logic [ApbDataW-1:0] prdata;
+  logic                pslverr;
+  logic [  AxiIdW-1:0] awid;
+  logic [AxiAddrW-1:0] awaddr;
+  logic [ AxiLenW-1:0] awlen;
+  logic [         2:0] awsize;
+  logic [         1:0] awburst;
+  logic                awlock;
+  logic [         3:0] awcache;
+  logic [         2:0] awprot;
+  logic [         3:0] awqos;
+  logic [         3:0] awregion;
+  logic                awvalid;
+  logic [AxiDataW-1:0] wdata;
+  logic [AxiStrbW-1:0] wstrb;
+  logic                wlast;
+  logic                wvalid;
+  logic                bready;
+  logic [  AxiIdW-1:0] arid;
+  logic [AxiAddrW-1:0] araddr;
+  logic [ AxiLenW-1:0] arlen;
+  logic [         2:0] arsize;
+  logic [         1:0] arburst;
+  logic                arlock;
+  logic [         3:0] arcache;
+  logic [         2:0] arprot;
+  logic [         3:0] arqos;
+  logic [         3:0] arregion;
+  logic                arvalid;
+  logic                rready;
+  logic                irq;
 
   eu_top u_dut (
       .clk_i     (clk_i),

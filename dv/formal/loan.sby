@@ -15,7 +15,7 @@ owner
 
 [options]
 mode prove
-depth 2
+depth 4
 
 [engines]
 smtbmc bitwuzla
