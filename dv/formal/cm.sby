@@ -7,9 +7,11 @@
 #   as eu_job starts it with rng_start and ends it after the drain, which
 #   waits for every unit to be idle, or after a flush has emptied them.
 #   cfg_i changes only outside the range pass and while eu_cm is idle,
-#   because it is the job's shadow configuration. The proof is at small
-#   sizes: rows of 1 to 9 map words and 1 to 4 rows.
-#   Reservations are of whole words, 1 to 32 (one burst). Read data comes
+#   because it is the job's shadow configuration, and CM_INIT comes only
+#   with CM_EN, as eu_job decodes it. The proof is at small sizes: rows of
+#   1 to 9 map words and 1 to 4 rows.
+#   Reservations are of whole words, 1 to 63, the range of the field,
+#   where eu_rd reserves at most 32 (one burst). Read data comes
 #   only in the range pass, one or two words a beat in the low lanes first,
 #   and never more words than were reserved since the start, except during
 #   a flush, as eu_rd realigns, keeps a client's data within its reservation
@@ -24,10 +26,11 @@
 #
 # queue, wr and loan are proved by k-induction (depth 6) with the lemmas of
 # fv_cm.sv, which are proved with them. A planted fault usually breaks a
-# lemma first, in the base case or in induction, so the fault runs also use
-# queue_bmc, wr_bmc and loan_bmc, bounded runs of 20 cycles from reset with
-# the properties alone, which show each property failing. They are not
-# proofs and are not in make formal.
+# lemma first, in the base case or in induction, so the fault runs use
+# queue_bmc, wr_bmc and loan_bmc instead, bounded runs from reset of the
+# properties alone (24, 20 and 20 cycles), which show each property
+# failing. They are not proofs and are not in make formal. The queue's
+# credit fault shows at cycle 20, because the queue must first fill.
 
 [tasks]
 queue
@@ -41,7 +44,7 @@ loan_bmc
 mode prove
 depth 6
 queue_bmc: mode bmc
-queue_bmc: depth 40
+queue_bmc: depth 24
 wr_bmc: mode bmc
 wr_bmc: depth 20
 loan_bmc: mode bmc

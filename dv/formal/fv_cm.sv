@@ -7,7 +7,7 @@ module fv_cm
 #(
     parameter int unsigned RowWordsMax = 9,
     parameter int unsigned FftLog2Max  = 2,
-    parameter int unsigned RsvWordsMax = 32
+    parameter int unsigned RsvWordsMax = 63
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
