@@ -187,6 +187,10 @@ module fv_cm
   // cm_loan_lemma: the queue and the writer are busy only in a range pass
   // with CM_EN, and the queue fetches only then or in the cycle after it. It
   // is proved with cm_loan and makes it inductive.
+  //
+  // The lemmas read eu_cm's registers and the checker's counts by
+  // hierarchical name, which read_slang accepts, because they belong to the
+  // proof alone and relate the harness's own counts to them.
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       cm_loan_lemma :
@@ -419,7 +423,7 @@ module fv_cm
       end
     end
     // An idle writer is set up again at the next start
-    wr_walk_ok = !u_dut.u_wr.busy_o || (words <= 5'(WalkWords)) && (left == u_dut.u_wr.fill_left_q)
+    wr_walk_ok = !u_dut.u_wr.busy_o || ((words <= 5'(WalkWords)) && (left == u_dut.u_wr.fill_left_q)
               && (u_dut.u_wr.read_left_q != '0) && (u_dut.u_wr.read_left_q <= cfg_i.range_count)
               && (u_dut.u_wr.fill_left_q != '0) && (u_dut.u_wr.fill_left_q <= cfg_i.range_count)
               && (u_dut.u_wr.odd_start_q == u_dut.u_wr.row_addr_i[3])
@@ -430,144 +434,146 @@ module fv_cm
                   == 32'(u_dut.u_wr.eligible) + 32'(fill_row_beats))
               && (high == u_dut.u_wr.fill_high_q)
               && (u_dut.u_wr.partial_q == (high && (left != cfg_i.range_count)))
-              && (32'(beats) + 32'(u_dut.u_wr.staged) == 32'(u_dut.u_wr.complete_q));
+              && (32'(beats) + 32'(u_dut.u_wr.staged) == 32'(u_dut.u_wr.complete_q)));
   end
+
+  // Positions of the fill, the read, the last word filled, the issued and
+  // landing beats' high words, and the ages of words since the oldest held
+  index_t       wr_last;
+  index_t       wr_issue_high;
+  index_t       wr_due_high;
+  index_t       wr_place_high      [2];
+  index_t       wr_track_age;
+  index_t       wr_fill_age;
+  index_t       wr_read_age;
+  logic   [1:0] wr_fill_pair;
+  logic   [2:0] wr_fill_row;
+  logic   [1:0] wr_read_pair;
+  logic   [2:0] wr_read_row;
+  logic   [1:0] wr_last_pair;
+  logic   [2:0] wr_last_row;
+  logic   [1:0] wr_issue_low_pair;
+  logic   [2:0] wr_issue_low_row;
+  logic   [1:0] wr_issue_high_pair;
+  logic   [2:0] wr_issue_high_row;
+  logic   [1:0] wr_due_low_pair;
+  logic   [1:0] wr_due_high_pair;
+  logic         wr_store_ok;
+  logic         wr_bit_store;
+
+  assign wr_last            = index_sub(wr_filled, index_t'(1));
+  assign wr_issue_high      = index_add(wr_issue_first, int'(u_dut.u_wr.issue_low_q != '0));
+  assign wr_due_high        = index_add(wr_due_first, int'(u_dut.u_wr.due_low_q != '0));
+  assign wr_place_high[0]   = index_add(wr_place_first[0], int'(u_dut.u_wr.out_q[0].low_valid));
+  assign wr_place_high[1]   = index_add(wr_place_first[1], int'(u_dut.u_wr.out_q[1].low_valid));
+  assign wr_track_age       = index_sub(wr_track, wr_emptied);
+  assign wr_fill_age        = index_sub(wr_filled, wr_emptied);
+  assign wr_read_age        = index_sub(wr_read, wr_emptied);
+  assign wr_fill_pair       = pair_of(wr_filled);
+  assign wr_fill_row        = row_of(wr_filled);
+  assign wr_read_pair       = pair_of(wr_read);
+  assign wr_read_row        = row_of(wr_read);
+  assign wr_last_pair       = pair_of(wr_last);
+  assign wr_last_row        = row_of(wr_last);
+  assign wr_issue_low_pair  = pair_of(wr_issue_first);
+  assign wr_issue_low_row   = row_of(wr_issue_first);
+  assign wr_issue_high_pair = pair_of(wr_issue_high);
+  assign wr_issue_high_row  = row_of(wr_issue_high);
+  assign wr_due_low_pair    = pair_of(wr_due_first);
+  assign wr_due_high_pair   = pair_of(wr_due_high);
+  assign wr_bit_store       = u_dut.u_cm_sva.writer_store_q;
+  assign wr_store_ok        = wr_have && (wr_bit_store == u_dut.u_cm_sva.writer_value_q);
 
   // Every output place in use holds a word, and the tracked word keeps its
   // value in the place that holds it
   always_comb begin
+    logic low_bit;
+    logic high_bit;
     wr_places_ok = 1'b1;
     for (int place = 0; place < 2; place++) begin
+      low_bit  = u_dut.u_wr.out_q[place].low[u_dut.u_cm_sva.writer_bit_q];
+      high_bit = u_dut.u_wr.out_q[place].high[u_dut.u_cm_sva.writer_bit_q];
       if (place < int'(u_dut.u_wr.out_count_q)) begin
         wr_places_ok &= (wr_place_words[place] != '0);
         if (u_dut.u_wr.out_q[place].low_valid && (wr_place_first[place] == wr_track)) begin
-          wr_places_ok &= wr_have && (u_dut.u_wr.out_q[place].low[u_dut.u_cm_sva.writer_bit_q]
-                                      == u_dut.u_cm_sva.writer_value_q);
+          wr_places_ok &= wr_have && (low_bit == u_dut.u_cm_sva.writer_value_q);
         end
-        if (u_dut.u_wr.out_q[place].high_valid && (index_add(
-                wr_place_first[place], int'(u_dut.u_wr.out_q[place].low_valid)
-            ) == wr_track)) begin
-          wr_places_ok &= wr_have && (u_dut.u_wr.out_q[place].high[u_dut.u_cm_sva.writer_bit_q]
-                                      == u_dut.u_cm_sva.writer_value_q);
+        if (u_dut.u_wr.out_q[place].high_valid && (wr_place_high[place] == wr_track)) begin
+          wr_places_ok &= wr_have && (high_bit == u_dut.u_cm_sva.writer_value_q);
         end
       end
     end
   end
 
-  // The landing and issued beats take the pairs of their words, which are
-  // read from their rows at the banks in this cycle or were in the last
+  // The issued beat reads the rows of its words at the banks in this cycle,
+  // and the landing beat takes the pairs that were read in the last
   always_comb begin
-    index_t high_word;
     wr_reads_ok = 1'b1;
     if (u_dut.u_wr.issue_q) begin
-      high_word = index_add(wr_issue_first, int'(u_dut.u_wr.issue_low_q != '0));
       wr_reads_ok &= (u_dut.u_wr.issue_high_q != '0) || (u_dut.u_wr.issue_low_q != '0);
       if (u_dut.u_wr.issue_low_q != '0) begin
-        wr_reads_ok &= (u_dut.u_wr.issue_low_q == 3'(1 << pair_of(
-            wr_issue_first
-        ))) && u_dut.u_wr.req_q[pair_of(
-            wr_issue_first
-        )] && !u_dut.u_wr.we_q[pair_of(
-            wr_issue_first
-        )] && (u_dut.u_wr.addr_q[pair_of(
-            wr_issue_first
-        )] == row_of(
-            wr_issue_first
-        ));
-        if (wr_issue_first == wr_track) begin
-          wr_reads_ok &= wr_have && !wr_pending
-                      && (u_dut.u_cm_sva.writer_store_q == u_dut.u_cm_sva.writer_value_q);
-        end
+        wr_reads_ok &= (u_dut.u_wr.issue_low_q == 3'(1 << wr_issue_low_pair));
+        wr_reads_ok &= u_dut.u_wr.req_q[wr_issue_low_pair] && !u_dut.u_wr.we_q[wr_issue_low_pair];
+        wr_reads_ok &= (u_dut.u_wr.addr_q[wr_issue_low_pair] == wr_issue_low_row);
+        if (wr_issue_first == wr_track) wr_reads_ok &= wr_store_ok && !wr_pending;
       end
       if (u_dut.u_wr.issue_high_q != '0) begin
-        wr_reads_ok &= (u_dut.u_wr.issue_high_q == 3'(1 << pair_of(
-            high_word
-        ))) && u_dut.u_wr.req_q[pair_of(
-            high_word
-        )] && !u_dut.u_wr.we_q[pair_of(
-            high_word
-        )] && (u_dut.u_wr.addr_q[pair_of(
-            high_word
-        )] == row_of(
-            high_word
-        ));
-        if (high_word == wr_track) begin
-          wr_reads_ok &= wr_have && !wr_pending
-                      && (u_dut.u_cm_sva.writer_store_q == u_dut.u_cm_sva.writer_value_q);
-        end
+        wr_reads_ok &= (u_dut.u_wr.issue_high_q == 3'(1 << wr_issue_high_pair));
+        wr_reads_ok &= u_dut.u_wr.req_q[wr_issue_high_pair] && !u_dut.u_wr.we_q[wr_issue_high_pair];
+        wr_reads_ok &= (u_dut.u_wr.addr_q[wr_issue_high_pair] == wr_issue_high_row);
+        if (wr_issue_high == wr_track) wr_reads_ok &= wr_store_ok && !wr_pending;
       end
     end
     if (u_dut.u_wr.due_q) begin
-      high_word = index_add(wr_due_first, int'(u_dut.u_wr.due_low_q != '0));
       wr_reads_ok &= (u_dut.u_wr.due_high_q != '0) || (u_dut.u_wr.due_low_q != '0);
       if (u_dut.u_wr.due_low_q != '0) begin
-        wr_reads_ok &= (u_dut.u_wr.due_low_q == 3'(1 << pair_of(wr_due_first)));
-        if (wr_due_first == wr_track) begin
-          wr_reads_ok &= wr_have && u_dut.u_cm_sva.writer_read_q
-                      && (u_dut.u_cm_sva.writer_store_q == u_dut.u_cm_sva.writer_value_q);
-        end
+        wr_reads_ok &= (u_dut.u_wr.due_low_q == 3'(1 << wr_due_low_pair));
+        if (wr_due_first == wr_track) wr_reads_ok &= wr_store_ok && u_dut.u_cm_sva.writer_read_q;
       end
       if (u_dut.u_wr.due_high_q != '0) begin
-        wr_reads_ok &= (u_dut.u_wr.due_high_q == 3'(1 << pair_of(high_word)));
-        if (high_word == wr_track) begin
-          wr_reads_ok &= wr_have && u_dut.u_cm_sva.writer_read_q
-                      && (u_dut.u_cm_sva.writer_store_q == u_dut.u_cm_sva.writer_value_q);
-        end
+        wr_reads_ok &= (u_dut.u_wr.due_high_q == 3'(1 << wr_due_high_pair));
+        if (wr_due_high == wr_track) wr_reads_ok &= wr_store_ok && u_dut.u_cm_sva.writer_read_q;
       end
     end
   end
 
   // The word filled in the last cycle is written in this one
-  assign wr_pending = wr_have && (u_dut.u_wr.we_q != '0) && (wr_track == index_sub(
-      wr_filled, index_t'(1)
-  ));
+  assign wr_pending = wr_have && (u_dut.u_wr.we_q != '0) && (wr_track == wr_last);
 
   logic wr_counts_ok;
   logic wr_banks_ok;
   logic wr_word_ok;
+  logic [2:0] wr_issued_pairs;
 
-  assign wr_counts_ok =
-      (32'(wr_filled) < WrapWords) && (32'(wr_emptied) < WrapWords)
-   && (u_dut.u_wr.fill_pair_q == pair_of(
-      wr_filled
-  )) && (u_dut.u_wr.fill_row_q == row_of(
-      wr_filled
-  )) && (u_dut.u_wr.read_pair_q == pair_of(
-      wr_read
-  )) && (u_dut.u_wr.read_row_q == row_of(
-      wr_read
-  )) && (index_sub(
-      wr_read, wr_emptied
-  ) <= index_sub(
-      wr_filled, wr_emptied
-  )) && (32'(index_sub(
-      wr_filled, wr_emptied
-  )) <= 2 * 8) && (u_dut.u_wr.out_count_q <= 2'd2) && (u_dut.u_wr.owed_q <= u_dut.u_wr.complete_q)
-      && (!u_dut.u_wr.cmd_valid_q || (u_dut.u_wr.cmd_beats_q inside {[1 : 4]})) &&
-      ((u_dut.u_wr.cmd_rows_q == '0) ||
-       ((u_dut.u_wr.cmd_left_q != '0) && (u_dut.u_wr.cmd_left_q <= u_dut.u_wr.row_beats)));
+  assign wr_counts_ok = (32'(wr_filled) < WrapWords) && (32'(wr_emptied) < WrapWords)
+                     && (u_dut.u_wr.fill_pair_q == wr_fill_pair)
+                     && (u_dut.u_wr.fill_row_q == wr_fill_row)
+                     && (u_dut.u_wr.read_pair_q == wr_read_pair)
+                     && (u_dut.u_wr.read_row_q == wr_read_row)
+                     && (wr_read_age <= wr_fill_age) && (32'(wr_fill_age) <= 2 * 8)
+                     && (u_dut.u_wr.out_count_q <= 2'd2)
+                     && (u_dut.u_wr.owed_q <= u_dut.u_wr.complete_q)
+                     && (!u_dut.u_wr.cmd_valid_q || (u_dut.u_wr.cmd_beats_q inside {[1 : 4]}))
+                     && ((u_dut.u_wr.cmd_rows_q == '0) || ((u_dut.u_wr.cmd_left_q != '0)
+                         && (u_dut.u_wr.cmd_left_q <= u_dut.u_wr.row_beats)));
 
-  // the bank write of the last word filled, and the reads of the issued beat
-  assign wr_banks_ok = ((u_dut.u_wr.we_q == '0) || ((u_dut.u_wr.we_q == 3'(1 << pair_of(
-      index_sub(wr_filled, index_t'(1))
-  ))) && ((u_dut.u_wr.req_q & u_dut.u_wr.we_q) == u_dut.u_wr.we_q) && (u_dut.u_wr.addr_q[pair_of(
-      index_sub(wr_filled, index_t'(1))
-  )] == row_of(
-      index_sub(wr_filled, index_t'(1))
-  )) && (wr_filled != wr_emptied))) &&
-      ((u_dut.u_wr.req_q & ~u_dut.u_wr.we_q) ==
-       ((u_dut.u_wr.issue_q ? (u_dut.u_wr.issue_low_q | u_dut.u_wr.issue_high_q) : '0)));
+  // The bank write of the last word filled, and the reads of the issued beat
+  assign wr_issued_pairs = u_dut.u_wr.issue_q ? (u_dut.u_wr.issue_low_q | u_dut.u_wr.issue_high_q)
+                                              : '0;
+  assign wr_banks_ok = ((u_dut.u_wr.we_q == '0)
+                        || ((u_dut.u_wr.we_q == 3'(1 << wr_last_pair))
+                            && ((u_dut.u_wr.req_q & u_dut.u_wr.we_q) == u_dut.u_wr.we_q)
+                            && (u_dut.u_wr.addr_q[wr_last_pair] == wr_last_row)
+                            && (wr_filled != wr_emptied)))
+                    && ((u_dut.u_wr.req_q & ~u_dut.u_wr.we_q) == wr_issued_pairs);
 
-  assign wr_word_ok = (wr_have == (index_sub(
-      wr_track, wr_emptied
-  ) < index_sub(
-      wr_filled, wr_emptied
-  ))) && (!wr_pending || (u_dut.u_wr.wdata_q[u_dut.u_cm_sva.writer_bit_q] ==
-                          u_dut.u_cm_sva.writer_value_q)) && (!wr_have || wr_pending || (index_sub(
-      wr_track, wr_emptied
-  ) < index_sub(
-      wr_read, wr_emptied
-  )) || (u_dut.u_cm_sva.writer_store_q == u_dut.u_cm_sva.writer_value_q));
+  // The tracked word is held from its fill until it is written out, in the
+  // write register until its bank write, and in its bank until it is read
+  assign wr_word_ok = (wr_have == (wr_track_age < wr_fill_age))
+                   && (!wr_pending
+                       || (u_dut.u_wr.wdata_q[u_dut.u_cm_sva.writer_bit_q]
+                           == u_dut.u_cm_sva.writer_value_q))
+                   && (!wr_have || wr_pending || (wr_track_age < wr_read_age) || wr_store_ok);
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -584,8 +590,7 @@ module fv_cm
   // Write engine
   // ===========================================================================
 
-  // Acknowledgements, command and beat readiness are free. eu_wr takes the
-  // beats of a command only after the command.
+  // Acknowledgements, command and beat readiness are free
 
   logic unused;
   assign unused = ^{rd_cmd_valid, rd_cmd, cell_ready, cell_valid, cell_out, wr_cmd_valid, wr_cmd,
