@@ -3,9 +3,11 @@
 #
 # Assumptions:
 #   rst_ni is low in the first cycle only.
-#   The range pass rises with start_i and falls only while busy_o is low,
-#   as eu_job starts it with rng_start and ends it after the drain, which
-#   waits for every unit to be idle, or after a flush has emptied them.
+#   The range pass rises with start_i and falls only while busy_o is low.
+#   eu_job raises rng_start and the range pass in the same cycle, and ends
+#   the pass when it leaves the range drain, whose wr_idle_i is eu_wr's idle
+#   with eu_cm idle, or a flush, which waits for every unit to be idle. No
+#   reservation, read data or map cell can then make eu_cm busy again.
 #   cfg_i changes only outside the range pass and while eu_cm is idle,
 #   because it is the job's shadow configuration, and CM_INIT comes only
 #   with CM_EN, as eu_job decodes it. The proof is at small sizes: rows of
