@@ -5,7 +5,8 @@
 
 # Usage: prove.sh NAME SBY TASK [RTL_ROOT]
 # @RTL@ in the sby file stands for the RTL folder (rtl/ unless RTL_ROOT is
-# given, as for a planted fault) and @DV@ for dv/formal. The line printed is
+# given, as for a planted fault), @RTL_FILES@ for its sources as rtl/eu.f
+# lists them and @DV@ for dv/formal. The line printed is
 # name, engine, PROVED (unbounded) or BOUNDED with its depth, and the
 # seconds taken against the limit (FORMAL_LIMIT, 1200 s unless set).
 # Anything else, including an undecided or unparsed result, is a failure.
@@ -27,9 +28,22 @@ for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla; do
   fi
 done
 
+# @RTL_FILES@ stands for every source of rtl/eu.f, in its order
+rtl_files() {
+  local line
+  while read -r line; do
+    case $line in
+      '' | +incdir*) ;;
+      '-f '*) rtl_files "$rtl/${line#-f rtl/}" ;;
+      *) printf '%s ' "$rtl/${line#rtl/}" ;;
+    esac
+  done <"$1"
+}
+
 rm -rf "$out"
 mkdir -p "$out"
-sed -e "s#@RTL@#$rtl#g" -e "s#@DV@#$root/dv/formal#g" "$sby_file" >"$out/proof.sby"
+sed -e "s#@RTL_FILES@#$(rtl_files "$rtl/eu.f")#g" -e "s#@RTL@#$rtl#g" -e "s#@DV@#$root/dv/formal#g" \
+  "$sby_file" >"$out/proof.sby"
 
 start=$(date +%s)
 (cd "$out" && timeout "$limit" sby -f proof.sby "$task" >sby.log 2>&1)
