@@ -45,9 +45,11 @@ pnr_params = $(strip $(if $(filter eu_fft_stage%,$1),Stage $(1:eu_fft_stage%=%),
 #   PNR_UTILIZATION_<part>  core utilization in percent
 #   PNR_DENSITY_<part>      placement density
 #   PNR_HALO_<part>         macro halo, x and y in um
+#   PNR_HOLD_BUFFERS_<part> hold-repair buffer budget, percent of the cells
 pnr_floorplan = $(if $(PNR_UTILIZATION_$1),CORE_UTILIZATION=$(PNR_UTILIZATION_$1)) \
                 $(if $(PNR_DENSITY_$1),PLACE_DENSITY=$(PNR_DENSITY_$1)) \
-                $(if $(PNR_HALO_$1),MACRO_PLACE_HALO="$(PNR_HALO_$1)")
+                $(if $(PNR_HALO_$1),MACRO_PLACE_HALO="$(PNR_HALO_$1)") \
+                $(if $(PNR_HOLD_BUFFERS_$1),EU_HOLD_BUFFERS=$(PNR_HOLD_BUFFERS_$1))
 
 # One register-file macro (28 and 33.6 um tall) is nearly all of these parts,
 # so the square core that 40 percent gives is shorter than the macro.
@@ -64,6 +66,11 @@ PNR_UTILIZATION_eu_cm := 30
 # within reach of the legalizer. The 3-um halo gives a floorplan in which
 # every buffer is placed.
 PNR_HALO_eu_nci := 3 3
+
+# With the loan of all 32 banks, hold repair after the clock tree stopped at
+# the budget of 60 percent (27,985 buffers) with 2,726 input paths still
+# short of padding, so eu_nci gets the whole cell count as its budget.
+PNR_HOLD_BUFFERS_eu_nci := 100
 
 # =============================================================================
 # Flow
@@ -105,9 +112,10 @@ $(addprefix pnr-,$(PNR_SPLIT)): pnr-%:
 	done; \
 	syn/pnr/pnr_report.py $(PNR_DIR) $(PNR_PARTS_$*)
 
+# PNR_RESUME=1 continues a stopped run from its last saved step
 $(addprefix pnr-,$(PNR_LEAVES)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@$(if $(PNR_RESUME),test -d $(PNR_DIR)/$*,rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*)
 	cd $(PNR_DIR)/$* && /usr/bin/time -f 'Run time %e s, peak memory %M kB' -o run_time.txt \
 	  $(PNR_FLOW) $(call pnr_args,$*) > flow.log 2>&1; \
 	  status=$$?; cat run_time.txt; test $$status -eq 0 || { tail -n 30 flow.log; exit 1; }

@@ -85,5 +85,6 @@ export HOLD_SLACK_MARGIN = 20
 
 # Input paths need the clock insertion delay as hold padding, which can take
 # more buffers than the resizer's default budget (see hold_budget.tcl).
+export EU_HOLD_BUFFERS     ?= 60
 export PRE_CTS_TCL          = $(EU_ROOT)/syn/pnr/hold_budget.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(EU_ROOT)/syn/pnr/hold_budget.tcl
