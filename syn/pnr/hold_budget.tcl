@@ -8,9 +8,9 @@
 # new buffers, so the budget is raised here. No constraint changes.
 # EU_HOLD_BUFFERS (percent, 60 by default) is set per unit in syn/pnr.mk.
 if { [info exists ::env(EU_HOLD_BUFFERS)] && $::env(EU_HOLD_BUFFERS) ne "" } {
-  set eu_hold_buffers $::env(EU_HOLD_BUFFERS)
+  set ::eu_hold_buffers $::env(EU_HOLD_BUFFERS)
 } else {
-  set eu_hold_buffers 60
+  set ::eu_hold_buffers 60
 }
 
 if { [info procs eu_repair_timing_base] eq "" } {
