@@ -594,10 +594,13 @@ module eu_job
           state_d = StDopplerDrain;
         end
       end
+      // A pass ends only once every unit is idle. A client can still hold a
+      // write that eu_wr has not taken (the Doppler-cube writer after
+      // dop_done), and eu_ang its table read or a result after rng_done.
       StDopplerDrain: begin
         if (stop_job) begin
           state_d = StFlush;
-        end else if (rd_idle_i && wr_idle_i) begin
+        end else if (units_idle_i) begin
           state_d = range_sel ? StRange : StCplCmd;
         end
       end
@@ -608,12 +611,10 @@ module eu_job
           state_d = StRangeDrain;
         end
       end
-      // The angle unit can still hold its table read or a result when eu_det
-      // is done, and the banks it borrows are returned only once it is idle.
       StRangeDrain: begin
         if (stop_job) begin
           state_d = StFlush;
-        end else if (rd_idle_i && wr_idle_i && !ang_busy_i) begin
+        end else if (units_idle_i) begin
           state_d = StCplCmd;
         end
       end
@@ -774,6 +775,10 @@ module eu_job
   // Assertions
   // ===========================================================================
 
+  // read only by the assertions below
+  logic unused_checked;
+  assign unused_checked = ^{rd_idle_i, wr_idle_i, ang_busy_i};
+
   `EU_ASSERT_STABLE_HS(a_desc_cmd_hs, desc_cmd_valid_o, desc_cmd_ready_i, desc_cmd_o)
   `EU_ASSERT_STABLE_HS(a_cpl_cmd_hs, cpl_cmd_valid_o, cpl_cmd_ready_i, cpl_cmd_o)
   `EU_ASSERT_STABLE_HS(a_cpl_beat_hs, cpl_beat_valid_o, cpl_beat_ready_i, cpl_beat_o)
@@ -798,6 +803,7 @@ module eu_job
                                     == StValidate) && !err_valid_q && (rule_q == RULE_NONE))
   `EU_ASSERT(a_range_pass_in_job, range_pass_o |-> running)
   `EU_ASSERT(a_one_pulse, $onehot0({job_start_o, win_start_o, dop_start_o, rng_start_o}))
+  `EU_ASSERT(a_idle_covers_engines, units_idle_i |-> rd_idle_i && wr_idle_i && !ang_busy_i)
 
   // Loan of the accumulator banks
   `EU_ASSERT(a_loan_in_range, loan_o |-> range_pass_o && (cfg_o.ang_en || cfg_o.cm_en))

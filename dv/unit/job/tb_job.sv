@@ -636,6 +636,7 @@ module tb_job;
   int          u_dop_timer;
   int          u_rng_timer;
   int          u_wr_timer;
+  int          u_hold_timer;
   int          u_flush_timer;
   bit          u_in_dop;
   bit          u_in_rng;
@@ -684,6 +685,7 @@ module tb_job;
     u_dop_timer     = -1;
     u_rng_timer     = -1;
     u_wr_timer      = 0;
+    u_hold_timer    = 0;
     u_flush_timer   = -1;
     u_err_timer     = -1;
     u_in_ang        = 0;
@@ -935,6 +937,7 @@ module tb_job;
       check(d_job_ran && u_range && (!u_doppler || d_dop_done) && range_pass,
             "range pass started out of order");
       check(!u_doppler || (rd_idle && wr_idle), "range pass started before the Doppler writes");
+      check(!u_doppler || units_idle, "range pass started while a unit held Doppler-pass work");
       u_rng_timer   = urand(5, 300);
       u_in_rng      = 1;
       d_rng_started = 1;
@@ -976,6 +979,7 @@ module tb_job;
         d_dop_done = 1;
         u_in_dop   = 0;
         u_wr_timer = urand(0, 60);
+        u_hold_timer = chance(50) ? urand(1, 80) : 0;
       end else if (!dop_start) begin
         fft_in_fire = chance(60);
         dcfar_stall = chance(10);
@@ -985,6 +989,7 @@ module tb_job;
       rng_done   = 1;
       u_in_rng   = 0;
       u_wr_timer = urand(0, 60);
+      u_hold_timer = chance(50) ? urand(1, 80) : 0;
     end
     if (u_in_ang && u_ang_timer == 0 && !d_flush_seen) u_in_ang = 0;
     if (u_win_timer >= 0) u_win_timer--;
@@ -998,6 +1003,7 @@ module tb_job;
         u_in_rng   = 0;
         u_in_ang   = 0;
         u_wr_timer = 0;
+        u_hold_timer = 0;
       end
       if (u_flush_timer >= 0) u_flush_timer--;
     end
@@ -1011,8 +1017,16 @@ module tb_job;
 
     rd_idle = !u_in_dop && !u_in_rng;
     if (u_wr_timer > 0) u_wr_timer--;
+
+    // A client that still holds its last command hands it to eu_wr when the
+    // hold ends, so eu_wr can be idle during the hold
+    if (u_hold_timer > 0) begin
+      u_hold_timer--;
+      if (u_hold_timer == 0 && !d_flush_seen) u_wr_timer = urand(1, 30);
+    end
     wr_idle    = !u_in_dop && !u_in_rng && (u_wr_timer == 0);
-    u_busy     = u_in_dop || u_in_rng || u_in_ang || (d_flush_seen && u_flush_timer >= 0);
+    u_busy     = u_in_dop || u_in_rng || u_in_ang || (u_hold_timer > 0)
+              || (d_flush_seen && u_flush_timer >= 0);
     units_idle = rd_idle && wr_idle && !u_busy;
     ang_busy   = u_in_ang;
 
@@ -1086,7 +1100,7 @@ module tb_job;
         d_start_cycle    = cycle;
       end
       if (cpl_cmd_valid && !d_cpl_issued) begin
-        check(d_fetched && (!d_flush_seen || units_idle_prev),
+        check(d_fetched && (!(d_flush_seen || d_job_ran) || units_idle_prev),
               "completion before the fetch ended or before the units were idle");
         check(!ang_busy_prev, "completion before the angle unit was idle");
         d_cpl_issued = 1;
