@@ -420,3 +420,39 @@ feature.
      - tb_cm write_stall_odd with its read-before-write check, the
        read-before-write assertion of eu_cm_wr, eu_loan_check in every
        top-level test, top_cm_stall_rows
+
+6. Pass drain
+=============
+
+The finding below was made by reasoning on the RTL after its tests had
+passed, not from a failing test, and it is fixed in the RTL. It is listed in
+the form of the tables above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 34
+     - eu_job ended the Doppler drain once eu_rd and eu_wr were idle, and
+       eu_wr's idle does not count a command that a client holds but has not
+       handed over. A half-line still in eu_fft's Doppler-cube writer at
+       dop_done would not have held the drain. Its write could then land
+       during the range pass, whose snapshot gathers read the Doppler cube,
+       or after the completion status, in the next job. No test reaches the
+       case, because the writer loads each command in the cycle in which
+       the last beat of the one before is taken, so eu_wr stays busy from
+       the last line's first command to its last response. In the top-level
+       tests run with eu_drain_check, the last Doppler-cube command was
+       taken at least 192 cycles before dop_done (top_random_1).
+     - Low
+     - Both drains end only when every unit is idle, as a flush does. eu_fft's
+       registered busy_o covers its pipeline, the writer and the writer's
+       responses, so it holds the Doppler drain.
+     - tb_job (a client keeps its last command for up to 80 cycles after
+       dop_done or rng_done while eu_wr is idle), eu_drain_check in every
+       top-level test

@@ -975,10 +975,10 @@ module tb_job;
     end
     if (u_in_dop) begin
       if (u_dop_timer == 0 && !d_flush_seen) begin
-        dop_done   = 1;
-        d_dop_done = 1;
-        u_in_dop   = 0;
-        u_wr_timer = urand(0, 60);
+        dop_done     = 1;
+        d_dop_done   = 1;
+        u_in_dop     = 0;
+        u_wr_timer   = urand(0, 60);
         u_hold_timer = chance(50) ? urand(1, 80) : 0;
       end else if (!dop_start) begin
         fft_in_fire = chance(60);
@@ -986,9 +986,9 @@ module tb_job;
       end
     end
     if (u_in_rng && u_rng_timer == 0 && !d_flush_seen) begin
-      rng_done   = 1;
-      u_in_rng   = 0;
-      u_wr_timer = urand(0, 60);
+      rng_done     = 1;
+      u_in_rng     = 0;
+      u_wr_timer   = urand(0, 60);
       u_hold_timer = chance(50) ? urand(1, 80) : 0;
     end
     if (u_in_ang && u_ang_timer == 0 && !d_flush_seen) u_in_ang = 0;
@@ -999,10 +999,10 @@ module tb_job;
 
     if (d_flush_seen) begin
       if (u_flush_timer == 0) begin
-        u_in_dop   = 0;
-        u_in_rng   = 0;
-        u_in_ang   = 0;
-        u_wr_timer = 0;
+        u_in_dop     = 0;
+        u_in_rng     = 0;
+        u_in_ang     = 0;
+        u_wr_timer   = 0;
         u_hold_timer = 0;
       end
       if (u_flush_timer >= 0) u_flush_timer--;
