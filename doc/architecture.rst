@@ -84,12 +84,12 @@ eu_nci reports dop_done when its last power-map write has been handed to
 eu_wr. range_pass is high through the range pass and selects the estimator
 source and the parameter set. rng_start starts eu_pk and eu_det, and eu_det
 reports rng_done. Between passes and before the completion eu_job waits
-until every unit is idle, as at the end of a flush. This includes eu_wr
-having collected every write response, but eu_wr's idle alone is not enough,
-because a client can still hold a command that eu_wr has not taken. eu_fft's
-Doppler-cube writer can hold its last half-lines after dop_done, and eu_ang
-its table read or a result after rng_done. Every busy_o is therefore part
-of the drain.
+until every unit is idle, as at the end of a flush, and eu_wr is idle only
+once it has collected every write response. eu_wr's idle alone would not be
+enough, because it does not count a command that a client holds but has not
+handed over. eu_fft's Doppler-cube writer can still hold half-lines when
+eu_nci reports dop_done, and eu_ang its table read or a result when eu_det
+reports rng_done.
 
 flush is a level. While it is high every unit drops its queued work and
 lowers busy_o once idle. eu_rd drains its outstanding reads and discards

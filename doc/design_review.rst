@@ -448,7 +448,9 @@ the form of the tables above.
        the last beat of the one before is taken, so eu_wr stays busy from
        the last line's first command to its last response. In the top-level
        tests run with eu_drain_check, the last Doppler-cube command was
-       taken at least 192 cycles before dop_done (top_random_1).
+       taken at least 175 cycles before dop_done (top_random_2, where one
+       job's last Doppler-cube response was still outstanding at dop_done
+       and was covered only by eu_wr's count of outstanding bursts).
      - Low
      - Both drains end only when every unit is idle, as a flush does. eu_fft's
        registered busy_o covers its pipeline, the writer and the writer's
