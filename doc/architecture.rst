@@ -85,11 +85,10 @@ eu_wr. range_pass is high through the range pass and selects the estimator
 source and the parameter set. rng_start starts eu_pk and eu_det, and eu_det
 reports rng_done. Between passes and before the completion eu_job waits
 until every unit is idle, as at the end of a flush, and eu_wr is idle only
-once it has collected every write response. eu_wr's idle alone would not be
-enough, because it does not count a command that a client holds but has not
-handed over. eu_fft's Doppler-cube writer can still hold half-lines when
-eu_nci reports dop_done, and eu_ang its table read or a result when eu_det
-reports rng_done.
+once it has collected every write response. eu_wr's idle alone would not
+cover work that a client still holds, such as a half-line of eu_fft's
+Doppler-cube writer not yet handed over when eu_nci reports dop_done, or
+eu_ang's table read or result when eu_det reports rng_done.
 
 flush is a level. While it is high every unit drops its queued work and
 lowers busy_o once idle. eu_rd drains its outstanding reads and discards
