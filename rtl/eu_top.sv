@@ -246,8 +246,8 @@ module eu_top
   assign units_idle = rd_idle & wr_idle & ~ct_busy & ~fft_busy & ~nci_busy & ~cfe_busy
                     & ~cm_busy & ~thr_busy & ~pk_busy & ~det_busy & ~ang_busy;
 
-  // eu_cm can hold map words that eu_wr has not taken yet, so the range pass
-  // may drain only once eu_cm is idle too
+  // eu_cm can hold map words that eu_wr has not taken yet. units_idle covers
+  // them for the drains, and only eu_job's assertions read this.
   assign wr_path_idle = wr_idle & ~cm_busy;
 
   // ===========================================================================
