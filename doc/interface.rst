@@ -956,11 +956,11 @@ Bits   Field
 63     Written as 0, ignored on read
 =====  ================================================================
 
-A job reads the words of rows 0 to D-1 and of the range bins of its computed
+A job uses the words of rows 0 to D-1 and of the range bins of its computed
 range from the in map, each exactly once, and writes the same words of the
 out map, each exactly once. Rows are processed in order from 0 to D-1. No
-other word of either map is read or written. With CM_INIT the in map is not
-read.
+other word of the out map is written, and the bus reads of the in map are
+those of section 15.5. With CM_INIT the in map is not read.
 
 15.2 Update
 -----------
@@ -1014,8 +1014,10 @@ and margin are those of sections 10.4 to 10.6.
 The in map is read in the range pass, row by row from k = 0, each row as one
 run of 8·R bytes from CM_IN_BASE + k·CM_ROW_STRIDE + 8·RANGE_START. A run is
 read in bursts from the 16-byte aligned address at or below its start, so up
-to 8 bytes before and after the row can be read. With ANG_EN the
-channel-table read comes first (section 3.1).
+to 8 bytes before and after the row can be read. Where CM_ROW_STRIDE is 8·R
+and RANGE_START is odd, the beat that holds the last word of one row and the
+first of the next is read by both rows. With ANG_EN the channel-table read
+comes first (section 3.1).
 
 Each row of the out map is written as one run from the 16-byte aligned
 address at or below CM_OUT_BASE + k·CM_ROW_STRIDE + 8·RANGE_START, in bursts

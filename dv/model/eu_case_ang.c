@@ -674,8 +674,8 @@ static void case_ang_random(void) {
 
     /* an error on the table or a gather now and then */
     unsigned injects = S.injects;
-    if (d.ang_en && chance(20)) {
-      if (both || d.rec_limit < count || chance(50))
+    if (d.ang_en && chance(20) && eu_desc_validate(&d) == 0) {
+      if (both || d.rec_limit < count || (d.cm_en && !d.cm_init) || chance(50))
         add_inject(d.tbl_base + 16ull * pick((d.chan + 1) / 2), 0, 2 + pick(2));
       else if (count > 0)
         add_inject(d.dc_base + (uint64_t)pick(d.chan) * d.dc_chan_stride +

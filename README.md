@@ -102,11 +102,11 @@ only the files its fault changes. The targets are listed below.
 | Target | What it runs |
 |---|---|
 | lint | Verilator -Wall and slang on the simulation and synthesis builds |
-| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall* among them) and tb_cm, with assertions, the bound formal properties and the lent-bank read-before-write checker on |
+| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall*, the error and abort sweep top_cm_err_sweep and the odd-row test top_cm_comb_odd among them), the Doppler-drain test top_dc_drain and tb_cm, with assertions, the bound formal properties, the lent-bank read-before-write checker and the pass-drain checker on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
-| formal | 18 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci and the bank loan of eu_ang, the registered bank requests of eu_nci and the bank addressing of eu_ang's engine, each with its run time against its 1,200-s limit in the summary |
-| mutants | 34 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four in eu_ang, each killed by its test or proved equivalent, at most two waived. eu_cm has no rows yet. |
+| formal | 22 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci, the borrowers' requests where they meet on eu_nci's loan port, the bank loans of eu_ang and eu_cm, the registered bank requests of eu_nci, the bank addressing of eu_ang's engine, and eu_cm's prefetch queue and map writer (word order and data, credits, bank meetings), each with its run time against its 1,200-s limit in the summary |
+| mutants | 38 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four each in eu_ang and eu_cm, each killed by its test or proved equivalent, at most two waived |
 
 ## Measured results
 
