@@ -133,14 +133,14 @@ fixed seeds.
 | Clutter-map multiplier α_cm at W = 3, Monte Carlo (10^6 trials) against the closed form of the single-pole clutter map | within 10% | +0.81% (12.356 against 12.257) | `make stats_cm_alpha` |
 | eu_ang standard-cell area | at most 3,000 µm² | 2,925.2 µm² | `make synth` |
 | eu_cm standard-cell area | at most 1,300 µm² | 1,285.5 µm² | `make synth` |
-| Growth of the block for clutter-map CFAR (eu_cm and its additions to eu_rd, eu_job, eu_thr, eu_nci and the glue) | at most 1,800 µm² | 1,609.2 µm² | `make synth` |
+| Growth of the block for clutter-map CFAR (eu_cm and its additions to eu_rd, eu_job, eu_thr, eu_nci and the glue) | at most 1,800 µm² | 1,609.2 µm² (commit 26de5c5) | `make synth` |
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles or clutter maps | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 37,876.6 µm² | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 37,896.0 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +364.0 ps | `make synth` |
-| make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known | `make gate_x` |
-| top_ca_small on the make synth netlist (307,251 cells), Verilator | passes | not run on the current netlist (passed on the netlist of the RTL at commit 67112a8) | `make gate_sim` |
+| make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlist of f81f6ff) | `make gate_x` |
+| top_ca_small on the make synth netlist, Verilator | passes | not run on the current netlist (passed on the netlist of the RTL at commit 67112a8) | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 4,072 of 4,084 lines, 98.8% of branches | `make coverage` |
-| Test-plan cover points | every point hit | 285 of 285, one of them excluded with its reason | `make coverage` |
+| Test-plan cover points | every point hit | 326 of 326, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min (CI limit) | not measured on the current commit (30 min 59 s at 44caff5, before the clutter-map tests) | `.ci/run` |
 | `.ci/run` on eight cores, clean clone, empty HOME, beside a gate-level build and three other top-level runs | about 30 min, the requirements' aim for CI | 23 min 31 s, passed | `.ci/run` |
@@ -167,8 +167,8 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 Every row comes from the current RTL. The rows of the test command's
 targets come from the `.ci/run` in the table, at commit 450a113, and
 top_ang_perf_fixed, top_ang_perf_wide and top_frame were run on the same
-build. make synth and make gate_x ran at commit 26de5c5, whose RTL differs
-from the current one only in a cover point, which synthesis leaves out. The
+build. make synth and make gate_x ran at commit f81f6ff, whose RTL is the
+current one. The
 Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
 7,631 with it, before eu_fft's outputs were registered.
 
@@ -186,36 +186,38 @@ and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area, the area of eu_cm or SRAM is above its limit or any path
 has less than 235 ps of setup slack. Hold is not checked before the clock
-tree is built. At commit 26de5c5, whose RTL is the current one, it took 18
-minutes on the loaded 8-core machine for 307,251 cells and passed. The units
-are listed below (eu_top's glue adds 84.2 µm²).
+tree is built. At commit f81f6ff, whose RTL is the current one, it took 38
+minutes on the loaded 8-core machine and passed. The units are listed below
+(eu_top's glue adds 84.2 µm²).
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
 |---|---|---|---|
 | eu_cfe | 10,194.2 | 8,667 | 364.0 |
-| eu_fft | 8,913.6 | 4,901 | 980.0 |
-| eu_nci | 3,193.4 | 1,945 | 790.8 |
-| eu_ang | 2,946.7 | 1,770 | 934.0 |
+| eu_fft | 8,938.5 | 4,901 | 959.5 |
+| eu_nci | 3,191.0 | 1,945 | 797.5 |
+| eu_ang | 2,946.8 | 1,770 | 934.0 |
 | eu_ct | 2,386.0 | 2,341 | 776.5 |
 | eu_rd | 2,154.5 | 2,858 | 1,036.6 |
 | eu_det | 1,593.7 | 2,251 | 902.0 |
 | eu_wr | 1,508.0 | 2,129 | 1,036.0 |
-| eu_pk | 1,361.2 | 1,207 | 1,316.1 |
+| eu_pk | 1,361.2 | 1,207 | 1,306.6 |
 | eu_thr | 1,335.1 | 1,248 | 1,217.5 |
-| eu_cm | 1,285.5 | 1,132 | 655.5 |
-| eu_job | 920.6 | 1,311 | 992.8 |
-| Total | 37,876.6 | 31,761 | 364.0 |
+| eu_cm | 1,285.5 | 1,132 | 655.0 |
+| eu_job | 917.4 | 1,311 | 905.5 |
+| Total | 37,896.0 | 31,761 | 364.0 |
 
-Against the make synth before clutter-map CFAR (35,687.3 µm²), the feature
-adds eu_cm (1,285.5 µm²), 125.8 µm² to eu_rd, 92.1 µm² to eu_job, 32.1 µm² to
+In the make synth of commit 26de5c5, against the one before clutter-map CFAR
+(35,687.3 µm²), the feature adds eu_cm (1,285.5 µm²), 125.8 µm² to eu_rd, 92.1 µm² to eu_job, 32.1 µm² to
 eu_thr, 30.2 µm² to eu_nci for the loan of banks 26 to 31 and 43.5 µm² of
 glue, 1,609.2 µm² in all. eu_cm came down from 1,877.0 µm² because the map
 writer keeps its words in lent banks 26 to 31 with two 128-bit output
 registers in place of eight beats of flops, and because the prefetch queue
 lands its words straight in the update pipeline and the decision is made
 against one threshold. eu_fft grew by 118.7 µm² for its registered outputs.
-Synthesis results vary by tens of µm² between runs of unchanged RTL (eu_cfe
-moved by -26.5 µm² here).
+Since then eu_job came down by 3.2 µm², with both pass drains waiting on
+every unit being idle, and eu_fft and eu_nci moved by +24.9 and -2.4 µm² with
+their RTL unchanged. Synthesis results vary by tens of µm² between runs of
+unchanged RTL.
 
 `make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7,
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
@@ -223,15 +225,16 @@ and maximum delays on every port, no exceptions), at the WC and BC corners.
 eu_top as a whole is not laid out, because its 310,743 cells are about
 five times the 59,378 of eu_nci, whose layout peaked at 16.9 GB of the
 machine's 23 GB. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
-eu_nci, eu_rd, eu_wr and eu_ang are laid out at full size, and eu_cfe and
+eu_nci, eu_rd, eu_wr, eu_ang and eu_cm are laid out at full size, and eu_cfe and
 eu_fft whole in the EU_REDUCED build (RefMax 8, 64 points). eu_fft is also
 laid out at full size (512 points) by its parts (`make pnr-eu_fft_parts`),
 each with the parameters it has in eu_fft: the window, the nine butterfly
 stages with their twiddle tables (eu_fft_stage0 to 8), the eight delay
-commutators (eu_fft_delay1 to 128) and the Doppler-cube writer. eu_cm has not
-been laid out. `make pnr-eu_cfe_list` lays out eu_cfe_list alone at full
-size (63,899 cells after the flow's synthesis, the step where that run was
-stopped).
+commutators (eu_fft_delay1 to 128) and the Doppler-cube writer.
+`make pnr-eu_cfe_list` lays out eu_cfe_list alone at RefMax 32 (EU_REFMAX32),
+because at full size (63,899 cells after the flow's synthesis) it is
+expected to need more memory than the machine has. `PNR_RESUME=1` continues
+a stopped run from its last saved step.
 syn/pnr/pnr_report.py fails on an unrouted net, a router DRC violation,
 negative setup or hold slack at either corner, a flow that exited with an
 error, or a missing or unparsed report.
@@ -249,16 +252,17 @@ their run times are the sums of the pieces.
 
 | Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
 |---|---|---|---|---|---|---|---|---|
-| eu_job | full | 9,034 | 1,030.8 | +738.8 / +37.1 | +836.9 / +18.7 | 39 min | 27af0d9 | pass |
+| eu_job | full | 10,078 | 1,147.6 | +740.0 / +34.4 | +847.1 / +18.3 | 81 min | f81f6ff | pass |
 | eu_rd | full | 20,241 | 2,389.2 | +405.9 / +47.2 | +764.0 / +20.0 | 193 min | bbac941 | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
 | eu_nci | full | 68,760 | 5,719.0 | +14.7 / +63.0 | +583.6 / +15.7 | 227 min | be3bf94 | pass |
 | eu_cfe | RefMax 8 | 33,989 | 4,269.6 | +298.7 / +64.4 | +823.3 / +17.3 | 84 min | a3fb3f6 | pass |
-| eu_thr | full | 11,517 | 1,385.0 | +631.2 / +37.1 | +848.4 / +16.1 | 154 min | bbac941 | pass |
+| eu_thr | full | 11,507 | 1,390.9 | +688.2 / +41.8 | +837.7 / +15.2 | 101 min | b6e840b | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
 | eu_det | full | 16,667 | 1,947.9 | +249.0 / +45.1 | +615.3 / +17.6 | 137 min | af856d5 | pass |
 | eu_ang | full | 29,435 | 3,355.2 | +509.5 / +54.9 | +740.7 / +15.1 | 159 min | af856d5 | pass |
+| eu_cm | full | 14,353 | 1,541.2 | +200.2 / +38.6 | +634.5 / +17.3 | 141 min | 7ac0465 | pass |
 | eu_fft_window | 512 points | 9,408 | 998.1 | +444.4 / +41.3 | +782.7 / +18.0 | 100 min | 82adbdc | pass |
 | eu_fft_stage0 | 512 points | 1,618 | 166.2 | +859.0 / +53.6 | +1,283.3 / +24.2 | 20 min | a3fb3f6 | pass |
 | eu_fft_stage1 | 512 points | 1,697 | 178.4 | +744.2 / +70.7 | +1,215.2 / +24.3 | 8 min | 82adbdc | pass |
@@ -279,8 +283,8 @@ their run times are the sums of the pieces.
 | eu_fft_delay128 | 512 points | 805 | 45.0 | +524.7 / +35.1 | +738.4 / +18.3 | 6 min | a3fb3f6 | pass |
 | eu_fft_dcw | 512 points | 7,561 | 830.3 | +455.6 / +34.5 | +712.0 / +17.2 | 28 min | 82adbdc | pass |
 
-The runs at commits 82adbdc, a3fb3f6, 27af0d9, de9deec and be3bf94 and the eu_ct run
-used hold_budget.tcl. The runs at 51edbfe and bbac941 came before it, and
+The runs at commits 82adbdc, a3fb3f6, 27af0d9, de9deec, be3bf94, b6e840b,
+7ac0465 and f81f6ff and the eu_ct run used hold_budget.tcl. The runs at 51edbfe and bbac941 came before it, and
 none of them reached the default buffer budget, so the setting does not
 change them. eu_ct's clock-tree step first stopped at the default budget and
 was continued from placement with hold_budget.tcl, and its detailed routing
@@ -290,8 +294,17 @@ The eu_cfe run was paused for global routing and continued from the clock
 tree. The eu_nci run at de9deec was started on 2 cores and continued from
 global routing on 6.
 
-eu_nci passes at commit be3bf94, whose rtl/nci is the current one. Its bank
-requests come from registers, so only the one-hot selection among its users
+eu_nci's RTL changed after its passing run at commit be3bf94, for the loan
+of all 32 banks and the flush of its bank masks. Its run of the current RTL
+(commit b6e840b) stopped in the clock-tree step after 68 minutes, when hold
+repair reached the budget of 60 percent (27,985 buffers, worst hold slack
+-36.7 ps against the 20-ps margin). It was continued from placement with
+the budget at 100 percent (PNR_HOLD_BUFFERS_eu_nci in syn/pnr.mk, commit
+25b4298), which inserted 29,181 buffers. After global routing its WC setup
+slack was +45.6 ps. Its detailed routing, at 17.1 GB on four threads, had not
+finished when this was written, so the table has no row of its current RTL.
+
+At be3bf94 eu_nci's bank requests come from registers, so only the one-hot selection among its users
 and the loan mux sit in front of the macro pins. The run took 227 minutes on
 four threads beside the test suite and other runs and peaked at 16.9 GB. Its
 slack was +30.4 ps after the clock tree and +4.1 ps after global routing, on
@@ -326,8 +339,15 @@ use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
 the run in the table.
 
 The RTL that each run laid out is the current RTL of the unit's folder,
-except for eu_nci, eu_rd, eu_job and eu_thr, whose RTL changed after their
-runs in the table (see the known issues). eu_ang's run at af856d5 differs from
+except for eu_nci and eu_rd, whose RTL changed after their runs in the table
+(see the known issues). The eu_job, eu_thr and eu_cm runs of commits f81f6ff,
+b6e840b and 7ac0465 ran side by side with 2 cores each, beside eu_nci's run,
+make synth and the test suite, and peaked at 3.1, 3.5 and 4.4 GB. eu_cm's
+2,574 ports need a longer core edge than the 40% utilization of config.mk
+gives, so it is laid out at 30% (PNR_UTILIZATION_eu_cm in syn/pnr.mk). The
+first eu_cm run stopped at pin placement for that reason. rtl/eu_pkg.sv
+gained the EU_REFMAX32 branch at b6e840b, which leaves the default sizes as
+they were, so the runs before it keep their RTL. eu_ang's run at af856d5 differs from
 the current rtl/ang in one line of eu_ang_eng, the output tail held as a packed
 array, and eqy proved the two versions of eu_ang_eng equivalent. The eu_det
 and eu_ang runs at af856d5 ran side by side with 2 and 3 cores beside the test
@@ -349,9 +369,7 @@ syn/gate/flop_check.py first checks that every flop type of the netlist has
 a model. The build took 27 minutes on the loaded machine, with a peak of 5.9 GB.
 make gate_x passed on the make synth netlist of the current RTL. make
 gate_sim passed on the netlists of the RTL at commits 67112a8, 27af0d9 and
-263e95a. On the current netlist (commit 26de5c5) its Verilator build was
-started beside the test suite and stopped after 40 minutes, before it had
-written any C++, so it has not run there. Only top_ca_small at seed 1 has run on a netlist, without the
+263e95a, and has not run on the current netlist (see the known issues). Only top_ca_small at seed 1 has run on a netlist, without the
 bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
@@ -362,13 +380,13 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Units not laid out on their current RTL | eu_nci (the loan of all 32 banks and the flush of its bank masks), eu_rd, eu_job and eu_thr (their clutter-map additions) changed after their passing runs, and eu_cm has never been laid out, so release 1.2 has no layout of them. eu_fft whole has not passed either (its own row). |
-| Clutter-map closure not done | eu_cm has no rows in the mutant table. The prefetch queue's bank schedule and the writer's bank queue have no proof of their own, only assertions in simulation. nci_loan covers the loan of all 32 banks from eu_nci's side, and eu_loan_check asserts in every top-level test that no lent-bank word is read before it is written in the loan. The clutter-map cover points are those of tb_cm and eu_cm's own EU_COVER points only. |
+| Units not laid out on their current RTL | eu_rd (its clutter-map additions) changed after its passing run at bbac941. Its run at b6e840b was stopped by the kernel's out-of-memory kill in detailed routing after 98 minutes (5.96 GB), beside eu_nci's detailed routing and two CI runs, and has not been continued from its saved global route. eu_fft whole has not passed either (its own row). |
 | Two-core CI time | `.ci/run` was not timed on two cores at the current commit. It passed in 23 min 31 s on eight cores beside other runs, and its mutant step reports 12 minutes of a two-core machine. |
-| eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells) has not been run past the flow's synthesis. Detailed routing peaked at 12.2 GB for eu_ct's 30,752 cells and at 16.9 GB for eu_nci's 59,378, so eu_cfe_list is expected to need more than the machine's 23 GB. |
-| Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. eu_job, eu_wr and eu_ang have none. eu_nci was not audited this way. |
-| Doppler drain and eu_fft | Found by reasoning, with no failing case: eu_job ends the Doppler drain once eu_rd and eu_wr are idle, and eu_wr's idle does not count a command that a client holds but has not handed over. A Doppler-cube command still inside eu_fft's writer when eu_nci reports the pass done would not hold the drain. The writer's last command comes before eu_nci's last power-map write by at least the sweep of the last tile row, so no test has reached the case. |
+| eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (16.9 GB for 59,378), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. That run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step, beside eu_nci's detailed routing, and has not been run again. |
+| Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
+| Gate-level simulation of the current netlist | `make gate_sim` has not run on the make synth netlist of the current RTL. Its Verilator build (5.9 GB and 27 minutes when it last ran through) was started on the netlist of b6e840b and stopped after 45 minutes, when eu_job's drain changed, and it was not started again on the new netlist because eu_nci's detailed routing took most of the machine's memory. |
+| Repeated logic | The butterfly of eu_ang (eu_ang_bfly) repeats that of eu_fft (eu_fft_bfly) apart from its multiplier function and enable, and the log-power function is written in eu_thr, eu_ang_lq and eu_cm_upd. The unit testbenches of eu_fft, eu_ang and eu_cm each model eu_rd's window client. These were found with `duplicates` and left as they are. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
@@ -377,6 +395,6 @@ weaknesses that a user should know of.
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 8 to 11 minutes (787 s in its last run, beside the test suite), so it is not in the test command. |
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. At the top level, top_ang_abort_sweep places 84 aborts over an angle job, and top_ang_abort_engine places one in each of the last 62 cycles of an engine run, with E = 2 and with E = 1, and so lands in all nine engine states. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
-| Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. nci_banks leaves the accumulation's read against its own write-back three cycles later to the simulation assertion acc_no_self_conflict, because that relies on the FFT delivering pairs in order. ang_loan and ang_banks are proved by k-induction (depth 10) with the lemmas ang_loan_idle and eng_counts, which are proved with them. abc pdr runs beside k-induction for ang_banks, because a base case of 10 cycles cannot reach the engine's first butterfly after the 256-cycle grid clear, so the planted engine faults F27 and F28 are found by pdr alone, in about 760 s each (`make formal-faults`, not in CI). |
+| Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. nci_banks leaves the accumulation's read against its own write-back three cycles later to the simulation assertion acc_no_self_conflict, because that relies on the FFT delivering pairs in order. ang_loan and ang_banks are proved by k-induction (depth 10) with the lemmas ang_loan_idle and eng_counts, which are proved with them. abc pdr runs beside k-induction for ang_banks, because a base case of 10 cycles cannot reach the engine's first butterfly after the 256-cycle grid clear, so the planted engine faults F27 and F28 are found by pdr alone, in about 760 s each (`make formal-faults`, not in CI). cm_queue and cm_wr are proved at small sizes (rows of 1 to 9 words, 1 to 4 rows), with the lent banks modelled at one tracked word, by k-induction (depth 6) with lemmas in fv_cm.sv that read eu_cm's registers by hierarchical name. A planted fault breaks a lemma before the property it targets, so faults F36 to F42 are shown by bounded runs of the properties alone (24 and 20 cycles, `make formal-faults`). eu_det's snapshot holds keep their requests inside the loan in simulation only. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
 | Mutant runs | A mutant's test stops at its first failed check, so a test that fails and would then hang counts as a kill. No mutant of the table does this. |
