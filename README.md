@@ -142,15 +142,15 @@ fixed seeds.
 | Line and branch coverage of rtl/ | at least 90% each | 4,072 of 4,084 lines, 98.8% of branches | `make coverage` |
 | Test-plan cover points | every point hit | 326 of 326, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
-| `.ci/run` on two cores (taskset -c 0,1), clean clone, empty HOME | at most 80 min (CI limit) | not measured on the current commit (30 min 59 s at 44caff5, before the clutter-map tests) | `.ci/run` |
-| `.ci/run` on eight cores, clean clone, empty HOME, beside a gate-level build and three other top-level runs | about 30 min, the requirements' aim for CI | 23 min 31 s, passed | `.ci/run` |
+| `.ci/run` on two cores (taskset -c 0,1, every other process moved to the other six), clean clone, empty HOME | at most 80 min (CI limit) | 68 min 24 s, passed, at commit 371fe7c | `.ci/run` |
+| `.ci/run` with all eight cores' jobs, clean clone, empty HOME, run on six cores beside the eu_nci, eu_job and eu_cm layouts, make synth and the two-core run | about 30 min, the requirements' aim for CI | 63 min 48 s, passed, at commit f81f6ff (23 min 31 s at 450a113 beside lighter runs) | `.ci/run` |
 
 Coverage by unit, from the whole test suite (`make coverage`), is listed below. Five
 exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| eu_job | 100.0% | 100.0% |
+| eu_job | 100.0% | 99.8% |
 | eu_rd | 100.0% | 91.8% |
 | eu_wr | 100.0% | 100.0% |
 | eu_ct | 99.7% | 99.4% |
@@ -165,10 +165,9 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | common | 100.0% | 98.9% |
 
 Every row comes from the current RTL. The rows of the test command's
-targets come from the `.ci/run` in the table, at commit 450a113, and
-top_ang_perf_fixed, top_ang_perf_wide and top_frame were run on the same
-build. make synth and make gate_x ran at commit f81f6ff, whose RTL is the
-current one. The
+targets come from the eight-core `.ci/run` in the table, at commit f81f6ff,
+and top_ang_perf_fixed, top_ang_perf_wide and top_frame were run on the same
+build. make synth and make gate_x ran at the same commit. The
 Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
 7,631 with it, before eu_fft's outputs were registered.
 
@@ -381,7 +380,7 @@ weaknesses that a user should know of.
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
 | Units not laid out on their current RTL | eu_rd (its clutter-map additions) changed after its passing run at bbac941. Its run at b6e840b was stopped by the kernel's out-of-memory kill in detailed routing after 98 minutes (5.96 GB), beside eu_nci's detailed routing and two CI runs, and has not been continued from its saved global route. eu_fft whole has not passed either (its own row). |
-| Two-core CI time | `.ci/run` was not timed on two cores at the current commit. It passed in 23 min 31 s on eight cores beside other runs, and its mutant step reports 12 minutes of a two-core machine. |
+| Eight-core CI time | `.ci/run` has not been timed on an idle eight-core machine at the current commit. With eight jobs on six cores shared with eu_nci's layout and other runs it took 63 min 48 s, against the aim of about 30 minutes. Its mutant step reports 16 to 17 minutes of a two-core machine. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (16.9 GB for 59,378), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. That run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step, beside eu_nci's detailed routing, and has not been run again. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
@@ -397,4 +396,4 @@ weaknesses that a user should know of.
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. At the top level, top_ang_abort_sweep places 84 aborts over an angle job, and top_ang_abort_engine places one in each of the last 62 cycles of an engine run, with E = 2 and with E = 1, and so lands in all nine engine states. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
 | Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. nci_banks leaves the accumulation's read against its own write-back three cycles later to the simulation assertion acc_no_self_conflict, because that relies on the FFT delivering pairs in order. ang_loan and ang_banks are proved by k-induction (depth 10) with the lemmas ang_loan_idle and eng_counts, which are proved with them. abc pdr runs beside k-induction for ang_banks, because a base case of 10 cycles cannot reach the engine's first butterfly after the 256-cycle grid clear, so the planted engine faults F27 and F28 are found by pdr alone, in about 760 s each (`make formal-faults`, not in CI). cm_queue and cm_wr are proved at small sizes (rows of 1 to 9 words, 1 to 4 rows), with the lent banks modelled at one tracked word, by k-induction (depth 6) with lemmas in fv_cm.sv that read eu_cm's registers by hierarchical name. A planted fault breaks a lemma before the property it targets, so faults F36 to F42 are shown by bounded runs of the properties alone (24 and 20 cycles, `make formal-faults`). eu_det's snapshot holds keep their requests inside the loan in simulation only. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
-| Mutant runs | A mutant's test stops at its first failed check, so a test that fails and would then hang counts as a kill. No mutant of the table does this. |
+| Mutant runs | A mutant's test stops at its first failed check or assertion, so a test that fails and would then hang counts as a kill. No mutant of the table does this. tb_cm's own checks count errors and print TEST FAILED only at the end, so a mutant caught by them (M39) runs the whole of tb_cm, about 19 s more than one caught by an RTL assertion. |
