@@ -300,7 +300,7 @@ repair reached the budget of 60 percent (27,985 buffers, worst hold slack
 -36.7 ps against the 20-ps margin). It was continued from placement with
 the budget at 100 percent (PNR_HOLD_BUFFERS_eu_nci in syn/pnr.mk, commit
 25b4298), which inserted 29,181 buffers. After global routing its WC setup
-slack was +45.6 ps. Its detailed routing, at 17.1 GB on four threads, had not
+slack was +45.6 ps. Its detailed routing, at up to 19.3 GB on four threads, had not
 finished when this was written, so the table has no row of its current RTL.
 
 At be3bf94 eu_nci's bank requests come from registers, so only the one-hot selection among its users
@@ -384,7 +384,7 @@ weaknesses that a user should know of.
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (16.9 GB for 59,378), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. That run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step, beside eu_nci's detailed routing, and has not been run again. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
-| Gate-level simulation of the current netlist | `make gate_sim` has not run on the make synth netlist of the current RTL. Its Verilator build (5.9 GB and 27 minutes when it last ran through) was started on the netlist of b6e840b and stopped after 45 minutes, when eu_job's drain changed, and it was not started again on the new netlist because eu_nci's detailed routing took most of the machine's memory. |
+| Gate-level simulation of the current netlist | `make gate_sim` has not run on the make synth netlist of the current RTL. Its Verilator build (5.9 GB and 27 minutes when it last ran through) was started on the netlist of b6e840b and stopped after 45 minutes, when eu_job's drains changed, and then on the netlist of f81f6ff and stopped after 10 minutes, because eu_nci's detailed routing had reached 19.3 GB of the machine's 23 GB. |
 | Repeated logic | The butterfly of eu_ang (eu_ang_bfly) repeats that of eu_fft (eu_fft_bfly) apart from its multiplier function and enable, and the log-power function is written in eu_thr, eu_ang_lq and eu_cm_upd. The unit testbenches of eu_fft, eu_ang and eu_cm each model eu_rd's window client. These were found with `duplicates` and left as they are. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
