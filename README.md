@@ -379,14 +379,14 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Units not laid out on their current RTL | eu_rd (its clutter-map additions) changed after its passing run at bbac941. Its run at b6e840b was stopped by the kernel's out-of-memory kill in detailed routing after 98 minutes (5.96 GB), beside eu_nci's detailed routing and two CI runs, and has not been continued from its saved global route. eu_fft whole has not passed either (its own row). |
+| Units not laid out on their current RTL | eu_nci's run of its current RTL (the loan of all 32 banks and the flush of its bank masks) had not finished detailed routing when this was written, as described below the layout table. eu_rd (its clutter-map additions) changed after its passing run at bbac941. Its run at b6e840b was stopped by the kernel's out-of-memory kill in detailed routing after 98 minutes (5.96 GB), beside eu_nci's detailed routing and two CI runs, and has not been continued from its saved global route. eu_fft whole has not passed either (its own row). |
 | Eight-core CI time | `.ci/run` has not been timed on an idle eight-core machine at the current commit. With eight jobs on six cores shared with eu_nci's layout and other runs it took 63 min 48 s, against the aim of about 30 minutes. Its mutant step reports 16 to 17 minutes of a two-core machine. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (16.9 GB for 59,378), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. That run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step, beside eu_nci's detailed routing, and has not been run again. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
 | Gate-level simulation of the current netlist | `make gate_sim` has not run on the make synth netlist of the current RTL. Its Verilator build (5.9 GB and 27 minutes when it last ran through) was started on the netlist of b6e840b and stopped after 45 minutes, when eu_job's drains changed, and then on the netlist of f81f6ff and stopped after 10 minutes, because eu_nci's detailed routing had reached 19.3 GB of the machine's 23 GB. |
 | Repeated logic | The butterfly of eu_ang (eu_ang_bfly) repeats that of eu_fft (eu_fft_bfly) apart from its multiplier function and enable, and the log-power function is written in eu_thr, eu_ang_lq and eu_cm_upd. The unit testbenches of eu_fft, eu_ang and eu_cm each model eu_rd's window client. These were found with `duplicates` and left as they are. |
-| Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run). |
+| Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run, 29,181 in its run of the current RTL). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
 | Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. tb_rd sends only single-run window commands, as eu_fft does. |
