@@ -222,7 +222,7 @@ unchanged RTL.
 from syn/pnr/config.mk and syn/pnr/eu_unit.sdc (425 MHz, separate minimum
 and maximum delays on every port, no exceptions), at the WC and BC corners.
 eu_top as a whole is not laid out, because its 310,743 cells are about
-five times the 59,378 of eu_nci, whose layout peaked at 16.9 GB of the
+four times the 75,788 of eu_nci, whose layout peaked at 19.1 GB of the
 machine's 23 GB. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
 eu_nci, eu_rd, eu_wr, eu_ang and eu_cm are laid out at full size, and eu_cfe and
 eu_fft whole in the EU_REDUCED build (RefMax 8, 64 points). eu_fft is also
@@ -255,7 +255,7 @@ their run times are the sums of the pieces.
 | eu_rd | full | 20,241 | 2,389.2 | +405.9 / +47.2 | +764.0 / +20.0 | 193 min | bbac941 | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
-| eu_nci | full | 68,760 | 5,719.0 | +14.7 / +63.0 | +583.6 / +15.7 | 227 min | be3bf94 | pass |
+| eu_nci | full | 75,788 | 6,264.9 | +27.9 / +65.6 | +529.5 / +16.9 | 260 min | b6e840b | pass |
 | eu_cfe | RefMax 8 | 33,989 | 4,269.6 | +298.7 / +64.4 | +823.3 / +17.3 | 84 min | a3fb3f6 | pass |
 | eu_thr | full | 11,507 | 1,390.9 | +688.2 / +41.8 | +837.7 / +15.2 | 101 min | b6e840b | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
@@ -299,9 +299,13 @@ of all 32 banks and the flush of its bank masks. Its run of the current RTL
 repair reached the budget of 60 percent (27,985 buffers, worst hold slack
 -36.7 ps against the 20-ps margin). It was continued from placement with
 the budget at 100 percent (PNR_HOLD_BUFFERS_eu_nci in syn/pnr.mk, commit
-25b4298), which inserted 29,181 buffers. After global routing its WC setup
-slack was +45.6 ps. Its detailed routing, at up to 19.3 GB on four threads, had not
-finished when this was written, so the table has no row of its current RTL.
+25b4298), which inserted 29,181 buffers, and gave +45.6 ps of WC setup
+slack after global routing in 39 minutes. Detailed routing was then run
+from the saved global route on five threads and took 153 minutes to the
+final report, with 15,105 violations after its first iteration and none at
+the end, and a peak of 19.1 GB. The row above gives the sum of the three
+pieces. A detailed routing started between the second and third pieces was
+stopped unfinished and is not counted.
 
 At be3bf94 eu_nci's bank requests come from registers, so only the one-hot selection among its users
 and the loan mux sit in front of the macro pins. The run took 227 minutes on
@@ -338,8 +342,8 @@ use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
 the run in the table.
 
 The RTL that each run laid out is the current RTL of the unit's folder,
-except for eu_nci and eu_rd, whose RTL changed after their runs in the table
-(see the known issues). The eu_job, eu_thr and eu_cm runs of commits f81f6ff,
+except for eu_rd, whose RTL changed after its run in the table (see the
+known issues). The eu_job, eu_thr and eu_cm runs of commits f81f6ff,
 b6e840b and 7ac0465 ran side by side with 2 cores each, beside eu_nci's run,
 make synth and the test suite, and peaked at 3.1, 3.5 and 4.4 GB. eu_cm's
 2,574 ports need a longer core edge than the 40% utilization of config.mk
@@ -379,7 +383,7 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Units not laid out on their current RTL | eu_nci's run of its current RTL (the loan of all 32 banks and the flush of its bank masks) had not finished detailed routing when this was written, as described below the layout table. eu_rd (its clutter-map additions) changed after its passing run at bbac941. Its run at b6e840b was stopped by the kernel's out-of-memory kill in detailed routing after 98 minutes (5.96 GB), beside eu_nci's detailed routing and two CI runs, and has not been continued from its saved global route. eu_fft whole has not passed either (its own row). |
+| Units not laid out on their current RTL | eu_rd (its clutter-map additions) changed after its passing run at bbac941. Its run at b6e840b was stopped by the kernel's out-of-memory kill in detailed routing after 98 minutes (5.96 GB), beside eu_nci's detailed routing and two CI runs, and is being continued from its saved global route. eu_fft whole has not passed either (its own row). |
 | Eight-core CI time | `.ci/run` has not been timed on an idle eight-core machine at the current commit. With eight jobs on six cores shared with eu_nci's layout and other runs it took 63 min 48 s, against the aim of about 30 minutes. Its mutant step reports 16 to 17 minutes of a two-core machine. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (16.9 GB for 59,378), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. That run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step, beside eu_nci's detailed routing, and has not been run again. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
