@@ -113,6 +113,21 @@ package eu_pkg;
   localparam int unsigned CmWlog2Max = 8;
 
   // ===========================================================================
+  // Doppler ambiguity resolution
+  // ===========================================================================
+
+  localparam int unsigned DarFoldsW   = 3;   // DAR_FOLDS, 1 to 4
+  localparam int unsigned DarFoldsMin = 1;
+  localparam int unsigned DarFoldsMax = 4;
+  localparam int unsigned DarHypMax   = 16;  // H = 2^DAR_FOLDS
+  localparam int unsigned DarFoldW    = 4;   // n, -8 to 7
+  localparam int unsigned DarRatioW   = 20;  // rho, six integer and 14 fraction bits
+  localparam int unsigned DarRatioQ   = 14;
+  localparam int unsigned DarLog2W    = 4;   // DAR_LOG2D, 5 to 9
+  localparam int unsigned DarUnfoldW  = 14;  // u = k_s + n*D_B, signed
+  localparam int unsigned DarCells    = 3;   // bins a-1, a and a+1
+
+  // ===========================================================================
   // Arithmetic widths
   // ===========================================================================
 
@@ -236,7 +251,11 @@ package eu_pkg;
   // bytes as one run of eleven beats
   localparam int unsigned DescBytesLarge = 256;
   localparam int unsigned DescLargeBeats = 11;
-  localparam int unsigned DescLargeWords = 44;
+  localparam int unsigned DescLargeWords = 48;
+
+  // With DAR_EN in a 256-byte ring the words from 0xB0 follow as a second
+  // burst of one beat, so descriptors without it keep their fetch cycles
+  localparam int unsigned DescDarBeat    = 11;
   localparam int unsigned DescSizeW      = 9;
 
   // descriptor word offsets (in 32-bit words)
@@ -273,14 +292,19 @@ package eu_pkg;
   localparam int unsigned DwCmOutBase = 39;
   localparam int unsigned DwCmBaseHi  = 40;
   localparam int unsigned DwCmStride  = 41;
+  localparam int unsigned DwDar       = 44;
+  localparam int unsigned DwDarRatio  = 45;
+  localparam int unsigned DwDarPmBase = 46;
+  localparam int unsigned DwDarStride = 47;
 
-  // Words 24 to 31 (status) are not used, and words 32 to 43 are zero in a
-  // ring of 128-byte descriptors.
+  // Words 24 to 31 (status) are not used, and words 32 to 47 are zero in a
+  // ring of 128-byte descriptors. Words 44 to 47 are zero unless DAR_EN.
   typedef logic [DescLargeWords*32-1:0] desc_raw_t;
 
   localparam int unsigned CtrlAngEn  = 24;
   localparam int unsigned CtrlCmEn   = 25;
   localparam int unsigned CtrlCmInit = 26;
+  localparam int unsigned CtrlDarEn  = 27;
 
   // ===========================================================================
   // Shadow configuration of one job
@@ -347,6 +371,12 @@ package eu_pkg;
     logic [AxiAddrW-1:0]   cm_in_base;
     logic [AxiAddrW-1:0]   cm_out_base;
     logic [StrideW-1:0]    cm_row_stride;
+    logic                  dar_en;
+    logic [DarFoldsW-1:0]  dar_folds;
+    logic [DarRatioW-1:0]  dar_ratio;
+    logic [DarLog2W-1:0]   dar_log2d;
+    logic [AxiAddrW-1:0]   dar_pm_base;
+    logic [StrideW-1:0]    dar_row_stride;
   } cfg_t;
 
   // ===========================================================================
@@ -527,10 +557,11 @@ package eu_pkg;
 
   // gathered element of one record, channels in order
   typedef struct packed {
-    cplx_t               sample;
-    logic [ChanW-1:0]    chan;
-    logic [DopplerW-1:0] doppler;  // k of the record
-    logic                last;     // channel C-1
+    cplx_t                       sample;
+    logic [ChanW-1:0]            chan;
+    logic [DopplerW-1:0]         doppler;  // k of the record
+    logic signed [DarFoldW-1:0]  fold;     // chosen n with DAR_EN, else 0
+    logic                        last;     // channel C-1
   } ang_smp_t;
 
   // angle result of one record; lq holds P[u*-1], P[u*], P[u*+1], Q[v*-1],
@@ -541,6 +572,29 @@ package eu_pkg;
     logic [AngElBinW-1:0]            el_bin;
     logic [AngLqCount-1:0][LqW-1:0]  lq;
   } ang_res_t;
+
+  // ===========================================================================
+  // Doppler ambiguity resolution streams
+  // ===========================================================================
+
+  // record cell handed from eu_det to eu_dar, in record order
+  typedef struct packed {
+    logic [DopplerW-1:0] doppler;
+    logic [RangeW-1:0]   range_bin;  // absolute
+  } dar_req_t;
+
+  // read command of eu_dar, issued through eu_det's gather client
+  typedef struct packed {
+    rd_cmd_t cmd;
+    logic    last;  // final command of the record
+  } dar_cmd_t;
+
+  // result of one record, merged into bits 15:10 of record word 0
+  typedef struct packed {
+    logic                       multi;  // DAR_MULTI
+    logic                       hit;    // DAR_HIT
+    logic signed [DarFoldW-1:0] fold;   // n, 0 without a hit
+  } dar_res_t;
 
   // ===========================================================================
   // Accumulator banks lent for the range pass
@@ -580,6 +634,9 @@ package eu_pkg;
   localparam int unsigned RecBytes       = 16;
   localparam int unsigned RecBytesAng    = 32;
   localparam int unsigned RecAngValid    = 31;  // bit of record word 4
+  localparam int unsigned RecDarFold     = 10;  // bits 13:10, n
+  localparam int unsigned RecDarHit      = 14;
+  localparam int unsigned RecDarMulti    = 15;
 
   // ===========================================================================
   // Register offsets
@@ -707,6 +764,12 @@ package eu_pkg;
     c.cm_in_base        = {desc_word(raw, DwCmBaseHi)[7:0], desc_word(raw, DwCmInBase)};
     c.cm_out_base       = {desc_word(raw, DwCmBaseHi)[15:8], desc_word(raw, DwCmOutBase)};
     c.cm_row_stride     = desc_word(raw, DwCmStride);
+    c.dar_en            = w_ctrl[CtrlDarEn];
+    c.dar_folds         = desc_word(raw, DwDar)[2:0];
+    c.dar_log2d         = desc_word(raw, DwDar)[11:8];
+    c.dar_pm_base       = {desc_word(raw, DwDar)[23:16], desc_word(raw, DwDarPmBase)};
+    c.dar_ratio         = desc_word(raw, DwDarRatio)[DarRatioW-1:0];
+    c.dar_row_stride    = desc_word(raw, DwDarStride);
     return c;
   endfunction
 

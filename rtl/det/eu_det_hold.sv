@@ -105,6 +105,7 @@ module eu_det_hold
   assign smp_o.sample  = beat_i.data[ElemW*lane_q+:ElemW];
   assign smp_o.chan    = chan_q;
   assign smp_o.doppler = doppler;
+  assign smp_o.fold    = '0;
   assign smp_o.last    = elem_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -266,7 +266,7 @@ module eu_job
   // A 128-byte ring reads words 32 to 43 as zero
   assign desc_ang = desc_large ? desc_ang_q : '0;
   assign desc_cm  = desc_large ? desc_cm_q : '0;
-  assign cfg_o    = decode_desc({desc_cm, desc_ang, StatusBits'(0), desc_q});
+  assign cfg_o    = decode_desc(desc_raw_t'({desc_cm, desc_ang, StatusBits'(0), desc_q}));
 
   // ===========================================================================
   // Validation
