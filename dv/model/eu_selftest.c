@@ -8,6 +8,7 @@
 #include <string.h>
 
 #include "eu_case.h"
+#include "eu_dar.h"
 #include "eu_gen.h"
 #include "eu_mc.h"
 #include "eu_model.h"
@@ -1669,6 +1670,270 @@ static void test_cm_stall_ports(void) {
   }
 }
 
+/* ===========================================================================
+ * Doppler ambiguity resolution
+ * =========================================================================== */
+
+#define DAR_WORDS 64
+
+typedef struct {
+  unsigned count;
+  uint64_t addr[DAR_WORDS];
+  uint32_t word[DAR_WORDS];
+} dar_map_t;
+
+static uint32_t dar_read(void *ctx, uint64_t addr) {
+  const dar_map_t *map = ctx;
+  for (unsigned i = 0; i < map->count; i++)
+    if (map->addr[i] == addr) return map->word[i];
+  return 0;
+}
+
+static void dar_put(dar_map_t *map, const eu_dar_cfg *cfg, unsigned bin, unsigned r, uint32_t word) {
+  uint64_t addr = eu_dar_cell_addr(cfg, bin, r);
+  for (unsigned i = 0; i < map->count; i++) {
+    if (map->addr[i] == addr) {
+      map->word[i] = word;
+      return;
+    }
+  }
+  map->addr[map->count]   = addr;
+  map->word[map->count++] = word;
+}
+
+static eu_dar_cfg dar_cfg(unsigned folds, unsigned log2d, unsigned fft_log2, uint32_t ratio) {
+  return (eu_dar_cfg){folds, log2d, fft_log2, ratio, UINT64_C(0x1200000000), 1u << 12};
+}
+
+/* Centre bin by floating floor and a positive residue, written apart from the model */
+static unsigned dar_centre_ref(const eu_dar_cfg *cfg, unsigned k, int n) {
+  long d_b = 1L << cfg->fft_log2;
+  long d_a = 1L << cfg->log2d;
+  long ks  = (long)k < d_b / 2 ? (long)k : (long)k - d_b;
+  long a   = (long)floor(((double)(ks + n * d_b) * cfg->ratio + 8192.0) / 16384.0);
+  return (unsigned)(((a % d_a) + d_a) % d_a);
+}
+
+static eu_dar_res dar_run(const eu_dar_cfg *cfg, unsigned k, unsigned r, dar_map_t *map) {
+  eu_dar_res res = {99, 99, 99};
+  eu_dar_resolve(cfg, k, r, dar_read, map, &res);
+  return res;
+}
+
+static void test_dar_arith(void) {
+  /* floor of negative products, D_A = 128, D_B = 32, k = 31 gives k_s = -1 */
+  static const struct {
+    uint32_t ratio;
+    unsigned k;
+    int      n;
+    unsigned a;
+  } round[] = {{8192, 31, 0, 0},   {8193, 31, 0, 127}, {8192, 29, 0, 127}, {24577, 31, 0, 126},
+               {24575, 31, 0, 127}, {8192, 1, 0, 1},   {8191, 1, 0, 0},     {16384, 31, -2, 63},
+               {16384, 0, -1, 96}, {16384, 16, 0, 112}, {16384, 15, 0, 15}};
+  for (unsigned i = 0; i < sizeof(round) / sizeof(round[0]); i++) {
+    eu_dar_cfg cfg = dar_cfg(2, 7, 5, round[i].ratio);
+    unsigned   a   = eu_dar_centre(&cfg, round[i].k, round[i].n);
+    CHECK(a == round[i].a, "dar centre rho %u k %u n %d = %u, expected %u", round[i].ratio,
+          round[i].k, round[i].n, a, round[i].a);
+  }
+
+  /* the extreme ratio and the largest |u|, -4352·(2^20 - 1) needs 34 bits */
+  eu_dar_cfg wide = dar_cfg(4, 9, 9, EU_DAR_RATIO_MAX);
+  CHECK(eu_dar_velocity(9, 256, -8) == -4352 && eu_dar_centre(&wide, 256, -8) == 0,
+        "dar centre at u = -4352 and rho = 2^20 - 1");
+  CHECK(eu_dar_centre(&wide, 255, 7) == 448, "dar centre at u = 3839 and rho = 2^20 - 1");
+
+  /* against the floating reference over every k, n and a spread of ratios */
+  unsigned bad = 0;
+  for (unsigned log2d = 5; log2d <= 9; log2d++) {
+    for (unsigned fft_log2 = 5; fft_log2 <= 9; fft_log2++) {
+      for (unsigned step = 0; step < 40; step++) {
+        uint32_t ratio = step < 20 ? 1u + step * 977u : EU_DAR_RATIO_MAX - (step - 20) * 52361u;
+        eu_dar_cfg cfg = dar_cfg(4, log2d, fft_log2, ratio);
+        for (unsigned k = 0; k < (1u << fft_log2); k++)
+          for (int n = -8; n < 8; n++)
+            if (eu_dar_centre(&cfg, k, n) != dar_centre_ref(&cfg, k, n) && bad++ == 0)
+              CHECK(0, "dar centre log2d %u fft_log2 %u rho %u k %u n %d", log2d, fft_log2, ratio,
+                    k, n);
+      }
+    }
+  }
+  CHECK(bad == 0, "dar centre differs from the reference in %u cases", bad);
+}
+
+static void test_dar_cells(void) {
+  static const int order16[16] = {0, -1, 1, -2, 2, -3, 3, -4, 4, -5, 5, -6, 6, -7, 7, -8};
+  uint64_t   addr[EU_DAR_MAX_CELLS];
+  int        fold[EU_DAR_MAX_CELLS];
+  eu_dar_cmd cmd[2 * EU_DAR_MAX_FOLDS];
+
+  /* visiting order for every H */
+  for (unsigned folds = 1; folds <= 4; folds++) {
+    unsigned h = 1u << folds;
+    for (unsigned i = 0; i < h; i++) {
+      int expect = i + 1 == h ? -(int)h / 2 : order16[i];
+      CHECK(eu_dar_fold_at(folds, i) == expect, "dar fold %u of H = %u is %d, expected %d", i, h,
+            eu_dar_fold_at(folds, i), expect);
+    }
+  }
+
+  /* D_A = 512 with D_B = 32, H = 16, cells in issue order */
+  eu_dar_cfg cfg   = dar_cfg(4, 9, 5, 16384);
+  unsigned   count = eu_dar_cells(&cfg, 3, 7, addr, fold);
+  CHECK(count == 48, "dar cells of H = 16: %u", count);
+  for (unsigned i = 0; i < count; i++) {
+    unsigned bin = (unsigned)(3 + 32 * order16[i / 3] + (int)(i % 3) - 1 + 512) % 512;
+    CHECK(fold[i] == order16[i / 3] && addr[i] == UINT64_C(0x1200000000) + bin * 4096u + 28u,
+          "dar cell %u of k 3 r 7: fold %d addr 0x%llx", i, fold[i], (unsigned long long)addr[i]);
+  }
+
+  /* wraps at bin 0 and D_A - 1 split the command; D_A = 64, D_B = 32, rho = 1 */
+  cfg            = dar_cfg(1, 6, 5, 16384);
+  cfg.pm_base    = UINT64_C(0xfffffff000);
+  cfg.row_stride = 0x100;
+  count          = eu_dar_cells(&cfg, 0, 1, addr, fold);
+  CHECK(count == 6 && fold[0] == 0 && fold[3] == -1, "dar cells of H = 2");
+  CHECK(addr[0] == UINT64_C(0xfffffff000) + 63u * 0x100 - (UINT64_C(1) << 40) + 4u &&
+            addr[1] == UINT64_C(0xfffffff004) && addr[2] == UINT64_C(0xfffffff104),
+        "dar cells around bin 0 wrap the bin and the address");
+  CHECK(addr[3] == UINT64_C(0xf04), "dar cell of n = -1 at bin 31");
+  count = eu_dar_cmds(&cfg, 0, 1, cmd);
+  CHECK(count == 3 && cmd[0].cells == 1 && cmd[0].addr == addr[0] && cmd[1].cells == 2 &&
+            cmd[1].addr == addr[1] && cmd[1].fold == 0 && !cmd[1].last && cmd[2].cells == 3 &&
+            cmd[2].fold == -1 && cmd[2].last,
+        "dar commands around bin 0");
+
+  count = eu_dar_cmds(&cfg, 31, 0, cmd);
+  CHECK(count == 3 && cmd[0].cells == 2 && cmd[0].addr == UINT64_C(0x2e00) &&
+            cmd[1].cells == 1 && cmd[1].addr == cfg.pm_base && cmd[1].fold == 0 &&
+            cmd[2].cells == 3 && cmd[2].fold == -1 && cmd[2].last,
+        "dar commands around bin D_A - 1");
+}
+
+static void test_dar_resolve(void) {
+  dar_map_t  map;
+  eu_dar_res res;
+
+  /* H = 4, D_B = 32, D_A = 128, rho = 1: centres 5, 101, 37, 69 for n = 0, -1, +1, -2 */
+  eu_dar_cfg cfg = dar_cfg(2, 7, 5, 16384);
+
+  memset(&map, 0, sizeof(map));
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit == 0 && res.multi == 0 && res.fold == 0, "dar without hits");
+
+  dar_put(&map, &cfg, 38, 9, 0x7fffffffu);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit == 0, "dar counts a word without bit 31");
+
+  dar_put(&map, &cfg, 38, 9, 0x80000000u);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit == 1 && res.multi == 0 && res.fold == 1, "dar hit with power 0");
+
+  dar_put(&map, &cfg, 100, 9, 0x80000000u);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit && res.multi && res.fold == -1, "dar tie of +1 and -1 gives %d", res.fold);
+
+  dar_put(&map, &cfg, 6, 9, 0x80000000u);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit && res.multi && res.fold == 0, "dar tie of 0 and -1 gives %d", res.fold);
+
+  dar_put(&map, &cfg, 36, 9, 0x80000001u);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit && res.multi && res.fold == 1, "dar strict maximum at +1 gives %d", res.fold);
+
+  dar_put(&map, &cfg, 70, 9, 0xfffffffeu);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.fold == -2 && eu_dar_word0(&res) == (0xeu << 10 | 3u << 14), "dar fold -H/2 in word 0");
+
+  /* other range bins are not read */
+  res = dar_run(&cfg, 5, 8, &map);
+  CHECK(res.hit == 0, "dar reads the record's own range bin");
+
+  /* H = 2, wrap at bin 0: k = 0 puts n = 0 at bins 127, 0, 1 */
+  cfg = dar_cfg(1, 7, 5, 16384);
+  memset(&map, 0, sizeof(map));
+  dar_put(&map, &cfg, 127, 0, 0x80000010u);
+  res = dar_run(&cfg, 0, 0, &map);
+  CHECK(res.hit && !res.multi && res.fold == 0, "dar hit at bin D_A - 1 from centre 0");
+
+  /* rho = 1 puts every hypothesis at bin 0, so a shared cell scores all of them */
+  cfg = dar_cfg(3, 7, 5, 1);
+  memset(&map, 0, sizeof(map));
+  dar_put(&map, &cfg, 1, 4, 0x80000100u);
+  res = dar_run(&cfg, 20, 4, &map);
+  CHECK(res.hit && res.multi && res.fold == 0, "dar shared cell at rho = 1");
+
+  /* H = 16, D_A = 512, D_B = 32, best at n = -8 */
+  cfg = dar_cfg(4, 9, 5, 16384);
+  memset(&map, 0, sizeof(map));
+  for (int n = -8; n < 8; n++) dar_put(&map, &cfg, (unsigned)(10 + 32 * n + 512) % 512, 2, 0x80000000u | (unsigned)(n + 100));
+  dar_put(&map, &cfg, (unsigned)(10 - 256 + 512 + 1) % 512, 2, 0x80001000u);
+  res = dar_run(&cfg, 10, 2, &map);
+  CHECK(res.hit && res.multi && res.fold == -8, "dar H = 16 best at -8 gives %d", res.fold);
+  CHECK(eu_dar_word0(&res) == (0x8u << 10 | 3u << 14), "dar word 0 of n = -8");
+}
+
+/* Best by score, then smaller |n|, then negative n, written apart from the visiting order */
+static void test_dar_random(void) {
+  eu_rng_t rng;
+  unsigned bad = 0;
+  eu_rng_seed(&rng, 7);
+  for (unsigned trial = 0; trial < 20000; trial++) {
+    eu_dar_cfg cfg;
+    cfg.folds      = 1 + eu_rng_below(&rng, 4);
+    cfg.log2d      = 5 + eu_rng_below(&rng, 5);
+    cfg.fft_log2   = 5 + eu_rng_below(&rng, 5);
+    cfg.ratio      = 1 + eu_rng_below(&rng, EU_DAR_RATIO_MAX);
+    cfg.pm_base    = (eu_rng_next(&rng) & EU_DAR_ADDR_MASK) & ~UINT64_C(15);
+    cfg.row_stride = (uint32_t)eu_rng_next(&rng) & ~15u;
+    unsigned k     = eu_rng_below(&rng, 1u << cfg.fft_log2);
+    unsigned r     = eu_rng_below(&rng, 4096);
+    int      h     = 1 << cfg.folds;
+
+    dar_map_t map;
+    memset(&map, 0, sizeof(map));
+    for (int n = -h / 2; n < h / 2; n++) {
+      unsigned a = dar_centre_ref(&cfg, k, n);
+      for (int c = -1; c <= 1; c++) {
+        unsigned bin = (a + (1u << cfg.log2d) + (unsigned)c) % (1u << cfg.log2d);
+        if (eu_rng_below(&rng, 4) == 0)
+          dar_put(&map, &cfg, bin, r, 0x80000000u | eu_rng_below(&rng, 8));
+        else if (eu_rng_below(&rng, 4) == 0)
+          dar_put(&map, &cfg, bin, r, eu_rng_below(&rng, 8));
+      }
+    }
+
+    int      scored = 0, best = 0;
+    uint32_t top = 0;
+    for (int n = -h / 2; n < h / 2; n++) {
+      unsigned a   = dar_centre_ref(&cfg, k, n);
+      int      hit = 0;
+      uint32_t score = 0;
+      for (int c = -1; c <= 1; c++) {
+        unsigned bin  = (a + (1u << cfg.log2d) + (unsigned)c) % (1u << cfg.log2d);
+        uint32_t word = dar_read(&map, (cfg.pm_base + (uint64_t)bin * cfg.row_stride + 4u * r) % (UINT64_C(1) << 40));
+        if (word >> 31 && (!hit || (word & 0x7fffffffu) > score)) score = word & 0x7fffffffu;
+        hit |= (int)(word >> 31);
+      }
+      if (!hit) continue;
+      int better = !scored || score > top ||
+                   (score == top && (abs(n) < abs(best) || (abs(n) == abs(best) && n < best)));
+      if (better) {
+        best = n;
+        top  = score;
+      }
+      scored++;
+    }
+
+    eu_dar_res res = dar_run(&cfg, k, r, &map);
+    if ((res.hit != (scored > 0) || res.multi != (scored > 1) || res.fold != best) && bad++ == 0)
+      CHECK(0, "dar trial %u: folds %u log2d %u fft_log2 %u rho %u k %u gives %d %d %d, expected %d %d %d",
+            trial, cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio, k, res.fold, res.hit, res.multi,
+            best, scored > 0, scored > 1);
+  }
+  CHECK(bad == 0, "dar differs from the reference in %u of 20000 records", bad);
+}
+
 int main(int argc, char **argv) {
   (void)argc;
   (void)argv;
@@ -1689,6 +1954,10 @@ int main(int argc, char **argv) {
   test_ang_corner();
   test_ang_job();
   test_ang_cube();
+  test_dar_arith();
+  test_dar_cells();
+  test_dar_resolve();
+  test_dar_random();
   test_cases();
   test_cm_stall_ports();
   printf("model self-test: %d checks, %d failures\n", checks, failures);
