@@ -1934,6 +1934,295 @@ static void test_dar_random(void) {
   CHECK(bad == 0, "dar differs from the reference in %u of 20000 records", bad);
 }
 
+static eu_desc_t dar_desc(void) {
+  eu_desc_t d = cm_desc();
+  d.cm_en          = 0;
+  d.dar_en         = 1;
+  d.dar_folds      = 2;
+  d.dar_log2d      = 6;
+  d.dar_ratio      = 20480;
+  d.dar_pm_base    = 0x7700003000ull;
+  d.dar_row_stride = 0x1000;
+  return d;
+}
+
+static void test_dar_desc(void) {
+  eu_desc_t d = dar_desc(), back;
+  uint32_t  w[EU_DESC_WORDS_LARGE];
+
+  eu_desc_encode(&d, w);
+  CHECK(w[0] >> 27 == 1 && w[44] == (2u | 6u << 8 | 0x77u << 16) && w[45] == 20480 &&
+            w[46] == 0x3000 && w[47] == 0x1000,
+        "DAR words %08x %08x %08x %08x %08x", w[0], w[44], w[45], w[46], w[47]);
+  eu_desc_decode_size(w, EU_DESC_SIZE_LARGE, &back);
+  CHECK(back.dar_en == 1 && back.dar_folds == 2 && back.dar_log2d == 6 && back.dar_ratio == 20480 &&
+            back.dar_pm_base == d.dar_pm_base && back.dar_row_stride == 0x1000 &&
+            eu_desc_validate(&back) == 0,
+        "DAR descriptor round trip, rule %u", eu_desc_validate(&back));
+
+  /* without DAR_EN the words are neither decoded nor checked */
+  w[0] &= ~EU_CTRL_DAR_EN;
+  w[44] = 0xFFFFFFFFu;
+  w[45] = 0;
+  eu_desc_decode_size(w, EU_DESC_SIZE_LARGE, &back);
+  CHECK(back.dar_en == 0 && back.dar_folds == 0 && back.dar_ratio == 0 && back.dar_pm_base == 0 &&
+            eu_desc_validate(&back) == 0,
+        "DAR words decoded or checked without DAR_EN");
+
+  /* rules 23 to 28, one field at a time */
+  static const struct {
+    unsigned field;
+    uint64_t value;
+    unsigned rule;
+  } bad[] = {{0, 128, 23},     {1, EU_PASS_DOPPLER, 24}, {1, 0, 1},          {1, EU_PASS_BOTH, 0},
+             {2, 0, 25},       {2, 5, 25},               {2, 1, 0},          {2, 4, 0},
+             {3, 0, 26},       {3, 1u << 20, 26},        {3, 0xFFFFFFFFu, 26}, {3, 1, 0},
+             {3, 0xFFFFF, 0},  {4, 4, 27},               {4, 10, 27},        {4, 5, 0},
+             {4, 9, 0},        {5, 0x7700003008ull, 28}, {5, 0x10, 0},       {6, 0x1004, 28},
+             {6, 0, 0}};
+  for (unsigned i = 0; i < sizeof(bad) / sizeof(bad[0]); i++) {
+    eu_desc_t t = dar_desc();
+    t.dcfar     = (eu_cfar_cfg_t){4, 1, 0, EU_MODE_CA, 0, 49152, 11};
+    switch (bad[i].field) {
+      case 0: t.desc_size = (unsigned)bad[i].value; break;
+      case 1: t.pass = (unsigned)bad[i].value; break;
+      case 2: t.dar_folds = (unsigned)bad[i].value; break;
+      case 3: t.dar_ratio = (uint32_t)bad[i].value; break;
+      case 4: t.dar_log2d = (unsigned)bad[i].value; break;
+      case 5: t.dar_pm_base = bad[i].value; break;
+      default: t.dar_row_stride = (uint32_t)bad[i].value; break;
+    }
+    /* a round trip through memory words, as the block reads it */
+    eu_desc_encode(&t, w);
+    eu_desc_decode_size(w, t.desc_size, &back);
+    unsigned rule = eu_desc_validate(&back);
+    CHECK(rule == bad[i].rule, "DAR field %u = 0x%llx: rule %u, expected %u", bad[i].field,
+          (unsigned long long)bad[i].value, rule, bad[i].rule);
+  }
+
+  /* earlier rules first, and DAR_EN beside the other features */
+  d = dar_desc();
+  d.dar_folds     = 0;
+  d.cm_en         = 1;
+  d.cm_row_stride = 16;
+  CHECK(eu_desc_validate(&d) == 22, "rule 22 ahead of rule 25: %u", eu_desc_validate(&d));
+  d.cm_row_stride = 0x800;
+  CHECK(eu_desc_validate(&d) == 25, "rule 25 with CM_EN: %u", eu_desc_validate(&d));
+  d           = dar_desc();
+  d.dar_ratio = 0;
+  d.dar_log2d = 3;
+  CHECK(eu_desc_validate(&d) == 26, "rule 26 ahead of rule 27: %u", eu_desc_validate(&d));
+  d        = dar_desc();
+  d.cm_en  = 1;
+  d.ang_en = 1;
+  d.snap_en = 1;
+  d.chan   = 8;
+  d.rows   = 1;
+  d.a_log2 = 3;
+  CHECK(eu_desc_validate(&d) == 0, "DAR_EN with SNAP_EN, ANG_EN and CM_EN: rule %u",
+        eu_desc_validate(&d));
+}
+
+/* Accesses of a DAR job in model order */
+typedef struct {
+  unsigned count;
+  uint64_t addr[4096];
+  eu_acc_t tag[4096];
+  uint32_t index[4096];
+  unsigned len[4096];
+} dar_trace_t;
+
+static void dar_trace(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
+                      uint32_t index) {
+  dar_trace_t *t = arg;
+  (void)write;
+  if (tag == EU_ACC_PM_RD || t->count >= 4096) return;
+  t->addr[t->count]  = addr;
+  t->tag[t->count]   = tag;
+  t->index[t->count] = index;
+  t->len[t->count++] = len;
+}
+
+static uint32_t dar_mem_read(void *ctx, uint64_t addr) { return eu_mem_rd32(ctx, addr); }
+
+/* Job B against a random map of job A, with DAR_EN off and on */
+static void test_dar_job(void) {
+  for (unsigned ang = 0; ang < 2; ang++) {
+    eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+    eu_rng_t  rng;
+    eu_desc_t d = dar_desc();
+    eu_grid_t g;
+    eu_rng_seed(&rng, 61 + ang);
+    d.snap_en     = 1;
+    d.snap_base   = 0x0210000000ull;
+    d.snap_stride = 0x40;
+    d.dc_base     = 0x0300000000ull;
+    d.dc_chan_stride  = 0x100000;
+    d.dc_range_stride = 0x80;
+    if (ang) {
+      d.ang_en   = 1;
+      d.rows     = 1;
+      d.a_log2   = 3;
+      d.tbl_base = 0x0400000000ull;
+      eu_grid_init(&g, &d, 3);
+      eu_grid_table(mem, &g, d.tbl_base);
+    }
+
+    eu_scene_t scene;
+    eu_scene_init(&scene, 1000.0);
+    for (unsigned n = 0; n < 10; n++)
+      eu_scene_target(&scene, 102 + 4 * n, n < 2 ? (double)n : (double)((11 * n) % 32), 4e6);
+    eu_gen_power_map(mem, &rng, &d, 100, 140, &scene, 0.0, 0, 4);
+    for (unsigned c = 0; c < d.chan; c++)
+      for (unsigned r = 100; r < 140; r++)
+        for (unsigned k = 0; k < 32; k++)
+          eu_mem_wr32(mem, d.dc_base + c * d.dc_chan_stride + r * d.dc_range_stride + 4 * k,
+                      (uint32_t)eu_rng_next(&rng));
+
+    /* A's map, a third of the cells flagged */
+    for (unsigned k = 0; k < 64; k++)
+      for (unsigned r = 100; r < 140; r++)
+        eu_mem_wr32(mem, d.dar_pm_base + k * d.dar_row_stride + 4 * r,
+                    (eu_rng_below(&rng, 3) == 0 ? 0x80000000u : 0) | eu_rng_below(&rng, 1000));
+
+    eu_mem_t    *off = eu_mem_new(EU_FILL_PATTERN);
+    eu_job_res_t res, res_off;
+    uint32_t     w[EU_DESC_WORDS_LARGE];
+    static dar_trace_t tr, tr_off;
+    eu_mem_copy(off, mem);
+    eu_desc_encode(&d, w);
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1000 + 4 * i, w[i]);
+    d.dar_en = 0;
+    eu_desc_encode(&d, w);
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(off, 0x1000 + 4 * i, w[i]);
+    d.dar_en = 1;
+
+    memset(&tr, 0, sizeof(tr));
+    memset(&tr_off, 0, sizeof(tr_off));
+    eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res, dar_trace, &tr);
+    eu_model_job_size(off, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res_off, dar_trace, &tr_off);
+    CHECK(res.rule == 0 && res.records >= 8 && res.records == res_off.records,
+          "DAR job: rule %u, %u records, %u without DAR_EN", res.rule, res.records,
+          res_off.records);
+
+    /* the fetch adds one beat at 0xB0 */
+    CHECK(tr.count > 12 && tr.tag[11] == EU_ACC_FETCH && tr.addr[11] == 0x10B0 &&
+              tr.len[11] == 16 && tr.tag[12] != EU_ACC_FETCH && tr_off.tag[11] != EU_ACC_FETCH,
+          "DAR fetch beat");
+
+    /* per record: 12 DAR cells in issue order, then its gathers, snapshot and record */
+    eu_dar_cfg cfg;
+    unsigned   at = 12, bad_order = 0, bad_word = 0, folded = 0, angle_moved = 0, hits = 0;
+    eu_desc_dar_cfg(&d, &cfg);
+    while (at < tr.count && tr.tag[at] != EU_ACC_DAR) at++;
+    for (uint32_t i = 0; i < res.records; i++) {
+      uint64_t a   = d.rec_base + (uint64_t)(ang ? 32 : 16) * i;
+      uint32_t w0  = eu_mem_rd32(mem, a);
+      unsigned k   = EU_REC_DOPPLER(w0), r = EU_REC_RANGE(w0);
+      uint64_t cells[EU_DAR_MAX_CELLS];
+      unsigned count = eu_dar_cells(&cfg, k, r, cells, NULL);
+      for (unsigned c = 0; c < count; c++, at++)
+        bad_order += at >= tr.count || tr.tag[at] != EU_ACC_DAR || tr.index[at] != i ||
+                     tr.addr[at] != cells[c] || tr.len[at] != 4;
+      unsigned gathers = 0;
+      for (; at < tr.count && (tr.tag[at] == EU_ACC_GATHER || tr.tag[at] == EU_ACC_SNAP); at++) {
+        gathers += tr.tag[at] == EU_ACC_GATHER;
+        bad_order += tr.index[at] != i;
+      }
+      bad_order += gathers != d.chan;
+      bad_order += at >= tr.count || tr.tag[at] != EU_ACC_REC || tr.index[at] != i;
+      at++;
+
+      eu_dar_res fold;
+      eu_dar_resolve(&cfg, k, r, dar_mem_read, mem, &fold);
+      uint32_t w0_off = eu_mem_rd32(off, a);
+      bad_word += w0 != (w0_off | eu_dar_word0(&fold)) || (w0_off & 0xFC00u) != 0;
+      bad_word += EU_REC_DAR_FOLD(w0) != fold.fold;
+      folded += fold.fold != 0;
+      hits += fold.hit;
+      for (unsigned n = 1; n < (ang ? 8u : 4u); n++)
+        bad_word += eu_mem_rd32(mem, a + 4 * n) != eu_mem_rd32(off, a + 4 * n) &&
+                    (n < 4 || fold.fold == 0);
+      if (ang) {
+        uint32_t table[16], x[4], words[4];
+        eu_ang_res_t res_ang;
+        uint64_t     sat = 0;
+        eu_grid_words(&g, table);
+        for (unsigned c = 0; c < 4; c++)
+          x[c] = eu_mem_rd32(mem, d.dc_base + c * d.dc_chan_stride + r * d.dc_range_stride + 4 * k);
+        eu_ang_record_fold(&d, table, x, k, fold.fold, &res_ang, &sat);
+        eu_ang_words(&res_ang, words);
+        for (unsigned n = 0; n < 4; n++) {
+          bad_word += eu_mem_rd32(mem, a + 16 + 4 * n) != words[n];
+          angle_moved += n == 0 && eu_mem_rd32(off, a + 16) != words[0];
+        }
+      }
+    }
+    CHECK(bad_order == 0 && at == tr.count, "DAR job order: %u bad, %u of %u accesses walked",
+          bad_order, at, tr.count);
+    CHECK(bad_word == 0 && folded > 0 && hits > 0, "DAR job records: %u wrong, %u folded, %u hit",
+          bad_word, folded, hits);
+    if (ang) CHECK(angle_moved > 0, "DAR job: no angle moved by a fold");
+
+    /* nothing else in memory differs */
+    eu_mem_t *fix = eu_mem_new(EU_FILL_PATTERN);
+    eu_mem_copy(fix, off);
+    for (uint32_t i = 0; i < res.records; i++)
+      for (unsigned n = 0; n < (ang ? 8u : 4u); n++) {
+        uint64_t a = d.rec_base + (uint64_t)(ang ? 32 : 16) * i + 4 * n;
+        eu_mem_wr32(fix, a, eu_mem_rd32(mem, a));
+      }
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++)
+      eu_mem_wr32(fix, 0x1000 + 4 * i, eu_mem_rd32(mem, 0x1000 + 4 * i));
+    uint64_t pages[4096];
+    size_t   np = eu_mem_pages(mem, pages, 4096), diff = 0;
+    for (size_t p = 0; p < np; p++)
+      diff += memcmp(eu_mem_page(mem, pages[p]), eu_mem_page(fix, pages[p]), EU_MEM_PAGE_BYTES) != 0;
+    CHECK(diff == 0 && eu_mem_page_count(fix) == np, "DAR job changes %zu other pages", diff);
+
+    /* DAR_EN in a 128-byte ring: rule 23, no data access */
+    memset(&tr, 0, sizeof(tr));
+    eu_model_job(mem, 0x1000, EU_PASS_BOTH, &res, dar_trace, &tr);
+    CHECK(res.rule == (ang ? 14u : 23u) && tr.count == 6, "DAR_EN in a 128-byte ring: rule %u, %u accesses",
+          res.rule, tr.count);
+    eu_mem_free(fix);
+    eu_mem_free(off);
+    eu_mem_free(mem);
+  }
+}
+
+/* Angle rotation by v = k_s + n·D (D_B = 128, F_c = 1024: v = 138 turns by 138/512) */
+static void test_dar_angle(void) {
+  uint64_t sat = 0;
+  int32_t  c, s;
+  uint32_t one = pack16(32767, 0), minus = pack16(-32768, 0);
+
+  eu_twiddle(138, &c, &s);
+  uint32_t y = eu_ang_input_v(one, minus, EU_TBL_POS(0, 0, 1, 1024), 138, 7, &sat);
+  CHECK(y == pack16(eu_rhe(-32767ll * c, 14), eu_rhe(-32767ll * s, 14)), "rotation at v = 138: %08x", y);
+  CHECK(eu_dar_velocity(7, 10, 1) == 138 && eu_dar_velocity(7, 118, -1) == -138, "v of k and n");
+
+  /* v = -4352, F = 4095, L = 9: rhe(-17821440, 12) = -4351, 257 mod 512, the negated T[1] */
+  eu_twiddle(1, &c, &s);
+  y = eu_ang_input_v(one, minus, EU_TBL_POS(0, 0, 1, 4095), -4352, 9, &sat);
+  CHECK(y == pack16(eu_rhe(32767ll * c, 14), eu_rhe(32767ll * s, 14)), "rotation at v = -4352: %08x", y);
+
+  /* fold 0 is the release 1.2 rotation */
+  eu_rng_t rng;
+  unsigned bad = 0;
+  eu_rng_seed(&rng, 9);
+  for (unsigned n = 0; n < 5000; n++) {
+    unsigned log2d = 5 + eu_rng_below(&rng, 5), k = eu_rng_below(&rng, 1u << log2d);
+    uint32_t sample = (uint32_t)eu_rng_next(&rng), gain = (uint32_t)eu_rng_next(&rng);
+    uint32_t pos = EU_TBL_POS(0, 0, 1, eu_rng_below(&rng, 4096));
+    uint64_t s1 = 0, s2 = 0;
+    bad += eu_ang_input(sample, gain, pos, k, log2d, &s1) !=
+               eu_ang_input_v(sample, gain, pos, eu_dar_velocity(log2d, k, 0), log2d, &s2) ||
+           s1 != s2;
+  }
+  CHECK(bad == 0, "fold 0 changes %u rotations", bad);
+}
+
 int main(int argc, char **argv) {
   (void)argc;
   (void)argv;
@@ -1958,6 +2247,9 @@ int main(int argc, char **argv) {
   test_dar_cells();
   test_dar_resolve();
   test_dar_random();
+  test_dar_desc();
+  test_dar_job();
+  test_dar_angle();
   test_cases();
   test_cm_stall_ports();
   printf("model self-test: %d checks, %d failures\n", checks, failures);
