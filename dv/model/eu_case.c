@@ -1362,6 +1362,7 @@ static void case_abort_err(void) {
 #include "eu_case_cm.c"
 #include "eu_case_cm_stress.c"
 #include "eu_case_cm_close.c"
+#include "eu_case_dar_err.c"
 
 typedef struct {
   const char *name;
@@ -1410,7 +1411,10 @@ static const case_entry_t cases[] = {
     {"cm_false_alarm", case_cm_false_alarm}, {"cm_random", case_cm_random},
     {"cm_stall", case_cm_stall},           {"cm_stall_snap", case_cm_stall_snap},
     {"cm_stall_err", case_cm_stall_err},   {"cm_stall_rows", case_cm_stall_rows},
-    {"cm_err_sweep", case_cm_err_sweep},   {"cm_comb_odd", case_cm_comb_odd}, {"dc_drain", case_dc_drain}};
+    {"cm_err_sweep", case_cm_err_sweep},   {"cm_comb_odd", case_cm_comb_odd}, {"dc_drain", case_dc_drain},
+    {"dar_validation", case_dar_validation}, {"dar_err_sweep", case_dar_err_sweep},
+    {"dar_abort_sweep", case_dar_abort_sweep}, {"dar_reset", case_dar_reset},
+    {"dar_perf", case_dar_perf}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;
@@ -1858,11 +1862,12 @@ static void job_expect(job_t *j) {
     return;
   }
 
-  /* fetch error */
+  /* fetch error, on the first run or on the DAR words at 0xB0 */
   for (unsigned i = 0; i < S.injects; i++) {
     inject_t *in = &S.inj[i];
     if (!in->write && !in->model_fired && in->addr >= j->desc_addr &&
-        in->addr < j->desc_addr + fetch_bytes(d)) {
+        (in->addr < j->desc_addr + fetch_bytes(d) ||
+         (eu_fetch_dar(d) && in->addr == j->desc_addr + EU_DESC_DAR))) {
       in->model_fired = 1;
       in->tag         = EU_ACC_FETCH;
       memset(&res, 0, sizeof(res));

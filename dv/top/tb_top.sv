@@ -1237,6 +1237,7 @@ module tb_top
   `include "tb_cm.svh"
   `include "tb_cm_stress.svh"
   `include "tb_cm_close.svh"
+  `include "tb_dar_err.svh"
 
   // ===========================================================================
   // Register checks
@@ -1461,6 +1462,11 @@ module tb_top
 
       if (phase == 0 && eu_dpi_knob("reset_cm_writes") != 0) begin
         cm_reset_mid(phase);
+        continue;
+      end
+
+      if (phase == 0 && eu_dpi_knob("reset_dar_reads") != 0) begin
+        dar_reset_mid(phase);
         continue;
       end
 

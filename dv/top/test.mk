@@ -205,3 +205,33 @@ list-cm-tests:
 top_frame: $(VERIF_OBJ)/Vtb_top
 	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=frame +SEED=$(VERIF_SEED) \
 	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2
+
+# =============================================================================
+# Ambiguity resolution: errors, aborts, reset, validation and budget
+# =============================================================================
+
+# Rules 23 to 28 at and past their limits, DAR read errors at several
+# placements with record writes outstanding and on the fetch beat at 0xB0,
+# aborts swept over a DAR job, a reset with DAR reads in flight, and the
+# range-pass budget. make list-dar-err-tests names them.
+TOP_DAR_ERR_TESTS := dar_validation dar_err_sweep dar_abort_sweep dar_reset dar_perf
+DAR_ERR_TESTS     := $(addprefix top_,$(TOP_DAR_ERR_TESTS))
+
+.PHONY: $(DAR_ERR_TESTS) list-dar-err-tests perf_dar
+
+TESTS += $(DAR_ERR_TESTS)
+
+$(VERIF_LIB) $(VERIF_DIR)/eu_selftest: dv/model/eu_case_dar_err.c
+$(VERIF_OBJ)/Vtb_top: dv/top/tb_dar_err.svh dv/model/eu_case_dar_err.c
+
+$(DAR_ERR_TESTS): top_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)
+
+list-dar-err-tests:
+	@echo $(DAR_ERR_TESTS)
+
+# Range-pass cycles with DAR_EN at H = 16 against the same job without
+# (limit +10%), and with SNAP_EN at C = 192 (reported)
+perf_dar: top_dar_perf
+	@grep -h 'DAR PERF' $(BUILD)/top_dar_perf/test.log
