@@ -31,7 +31,7 @@
 #define EU_REG_PERF_JOB      0x04Cu
 
 #define EU_ID_VALUE          0x45555250u
-#define EU_VERSION_VALUE     0x00010002u
+#define EU_VERSION_VALUE     0x00010003u
 
 /* ---------------------------------------------------------------------------
  * Register fields
@@ -106,6 +106,10 @@
 #define EU_DESC_CM_OUT_BASE  0x9Cu
 #define EU_DESC_CM_BASE_HI   0xA0u
 #define EU_DESC_CM_ROW       0xA4u
+#define EU_DESC_DAR          0xB0u
+#define EU_DESC_DAR_RATIO    0xB4u
+#define EU_DESC_DAR_PM_BASE  0xB8u
+#define EU_DESC_DAR_ROW      0xBCu
 
 /* ---------------------------------------------------------------------------
  * Descriptor fields
@@ -126,6 +130,7 @@
 #define EU_CTRL_ANG_EN       (1u << 24)
 #define EU_CTRL_CM_EN        (1u << 25)
 #define EU_CTRL_CM_INIT      (1u << 26)
+#define EU_CTRL_DAR_EN       (1u << 27)
 
 #define EU_COMBINE_AND       0u
 #define EU_COMBINE_OR        1u
@@ -169,6 +174,12 @@
 #define EU_CM_FRAC_BITS      32
 #define EU_CM_MU_MASK        0x7FFFFFFFFFFFFFFFull
 
+/* Ambiguity resolution: DAR word, ratio with 14 fraction bits */
+#define EU_DAR(folds, log2d, pm_base_hi)                                   \
+  (((uint32_t)(folds) & 0x7u) | (((uint32_t)(log2d) & 0xFu) << 8) |        \
+   (((uint32_t)(pm_base_hi) & 0xFFu) << 16))
+#define EU_DAR_RATIO_FRAC    14
+
 /* Channel table entry, word 1 */
 #define EU_TBL_POS(col, row, en, frac)                                       \
   (((uint32_t)(col) & 0x7Fu) | (((uint32_t)(row) & 0xFu) << 8) |             \
@@ -209,6 +220,11 @@
 #define EU_REC_RFLAG         (1u << 29)
 #define EU_REC_EDGE          (1u << 30)
 #define EU_REC_SNAP          (1u << 31)
+
+/* Fold result in word 0 (DAR_EN), n in two's complement */
+#define EU_REC_DAR_FOLD(w0)  ((int32_t)((((w0) >> 10) & 0xFu) ^ 0x8u) - 8)
+#define EU_REC_DAR_HIT       (1u << 14)
+#define EU_REC_DAR_MULTI     (1u << 15)
 
 /* Angle words of a 32-byte record (ANG_EN) */
 #define EU_REC_BYTES_ANG     32u

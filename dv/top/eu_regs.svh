@@ -35,7 +35,7 @@ localparam logic [11:0] RegPerfJob     = 12'h04C;
 // =============================================================================
 
 localparam logic [31:0] IdValue        = 32'h4555_5250;
-localparam logic [31:0] VersionValue   = 32'h0001_0002;
+localparam logic [31:0] VersionValue   = 32'h0001_0003;
 localparam logic [15:0] VersionMajor   = 16'h0001;
 
 localparam logic [31:0] DescSizeSmall  = 32'd128;
@@ -56,5 +56,26 @@ localparam logic [31:0] IrqProdErr     = 32'h0000_0010;
 localparam logic [31:0] IrqAll         = 32'h0000_001F;
 
 localparam logic [31:0] ErrInfoValid   = 32'h0000_0100;
+
+// =============================================================================
+// Ambiguity resolution descriptor and record fields
+// =============================================================================
+
+localparam logic [31:0] DescCtrlDarEn  = 32'h0800_0000;
+localparam logic [ 7:0] DescDar        = 8'hB0;
+localparam logic [ 7:0] DescDarRatio   = 8'hB4;
+localparam logic [ 7:0] DescDarPmBase  = 8'hB8;
+localparam logic [ 7:0] DescDarStride  = 8'hBC;
+
+localparam logic [31:0] DarFoldsMask   = 32'h0000_0007;
+localparam logic [31:0] DarLog2dMask   = 32'h0000_0F00;
+localparam logic [31:0] DarBaseHiMask  = 32'h00FF_0000;
+localparam int unsigned DarLog2dShift  = 8;
+localparam int unsigned DarBaseHiShift = 16;
+
+localparam logic [31:0] RecDarFoldMask = 32'h0000_3C00;
+localparam int unsigned RecDarFoldLsb  = 10;
+localparam logic [31:0] RecDarHitBit   = 32'h0000_4000;
+localparam logic [31:0] RecDarMultiBit = 32'h0000_8000;
 
 `endif
