@@ -28,7 +28,10 @@ estimation enabled, the range pass also estimates the azimuth and elevation
 of every record from its channel snapshot and writes them with the record
 (section 14). With the clutter map enabled, the range pass also tests every
 cell against its own background estimate from earlier frames, held in memory,
-and writes the updated estimate back (section 15).
+and writes the updated estimate back (section 15). With Doppler ambiguity
+resolution enabled, the range pass tests the fold hypotheses of every record
+against the power map of an earlier job with another chirp configuration and
+writes the chosen fold with the record (section 16).
 
 All coordinates are frame coordinates. The descriptor gives a computed range
 [range_start, range_start + range_count) and a reported range inside it.
@@ -137,7 +140,7 @@ with no wait state.
 Offset   Name            Access  Function
 =======  ==============  ======  ==========================================
 0x000    ID              RO      0x45555250
-0x004    VERSION         RO      0x00010002
+0x004    VERSION         RO      0x00010003
 0x008    CTRL            RW      Enable and abort
 0x00C    STATUS          RO      Engine state
 0x010    RING_BASE_LO    RW      Ring base address, bits 31:7
@@ -164,7 +167,7 @@ The fields are listed below. Every field not listed reads 0.
 Register       Bits    Reset  Access  Field
 =============  ======  =====  ======  ====================================
 VERSION        31:16   1      RO      MAJOR. Release major number
-VERSION        15:0    2      RO      MINOR. Release minor number
+VERSION        15:0    3      RO      MINOR. Release minor number
 CTRL           0       0      RW      ENABLE. The block starts descriptors
                                       while it is set.
 CTRL           1       0      WO      ABORT. Writing 1 aborts the running
@@ -261,6 +264,15 @@ pass                                                   before the first burst of
 Clutter-map reads and power-map reads of one range     The order is free.
 pass
 Clutter-map writes and record or snapshot writes       The order is free.
+DAR reads and the gather of the same record            Every DAR read burst of the record is
+                                                       issued before the first gather burst of
+                                                       the record.
+DAR reads among themselves, and against the            The order is free.
+power-map, clutter-map and channel-table reads and
+the gathers of other records
+DAR reads and record, snapshot or clutter-map writes   The order is free. The host rules of
+                                                       section 16.5 keep them on different
+                                                       addresses.
 =====================================================  ==========================================
 
 4. Descriptor ring
@@ -279,15 +291,20 @@ A descriptor is handled in these steps:
 1. The first 96 bytes are fetched as one burst of six beats, or with
    DESC_SIZE = 256 the first 176 bytes as one run of eleven beats. That run
    is one burst, split in two only where it crosses a 4-KB boundary, which
-   happens when RING_BASE is not a multiple of 256.
+   happens when RING_BASE is not a multiple of 256. With DESC_SIZE = 256 and
+   DAR_EN set in the CTRL word of that run, the 16 bytes at offset 0xB0
+   follow as a second burst of one beat. Without DAR_EN they are not
+   fetched and the run is the whole fetch. An error response on any beat of
+   the fetch is a descriptor fetch error (section 12).
 2. The fields are validated (section 6). A descriptor that fails is not run.
 3. The configuration is latched for the job. Per-job counters are cleared.
 4. If the Doppler pass is selected, the window table is read, then the
    Doppler pass runs and every write of it is acknowledged.
 5. If the range pass is selected, it runs and every write of it is
    acknowledged. With ANG_EN it includes the channel-table read and the angle
-   estimation of every record (section 14), and with CM_EN the clutter-map
-   reads and writes (section 15).
+   estimation of every record (section 14), with CM_EN the clutter-map
+   reads and writes (section 15), and with DAR_EN the reads of the power map
+   of an earlier job (section 16).
 6. The 32-byte completion status (section 7) is written at descriptor offset
    0x60 as one burst of two beats, and its response is awaited.
 7. CONS_IDX advances by one, modulo RING_SIZE. JOB_COUNT increments. The
@@ -303,9 +320,11 @@ completion status is written and before the next descriptor is fetched.
 A 128-byte descriptor is 24 words of configuration followed by 8 words of
 status. A 256-byte descriptor holds the same 32 words in its first half and
 further configuration words from offset 0x80, which the block reads only
-with DESC_SIZE = 256. Reserved bits are ignored and should be written as 0,
-except that ANG_EN and CM_EN are checked in both sizes (rules 14 and 18).
-The words are listed below.
+with DESC_SIZE = 256. Of these, the words from 0xB0 to 0xBC are read only
+when DAR_EN is also set, and the words from 0xC0 are never read. Reserved
+bits are ignored and should be written as 0, except that ANG_EN, CM_EN and
+DAR_EN are checked in both sizes (rules 14, 18 and 23). The words are
+listed below.
 
 ======  =================  =============================================
 Offset  Word               Fields
@@ -313,7 +332,7 @@ Offset  Word               Fields
 0x00    CTRL               PASS 1:0, IRQ_EN 2, SNAP_EN 3, PEAK_EN 4,
                            EDGE 5, COMBINE 7:6, FFT_LOG2 11:8,
                            NCI_SHIFT 20:16, ANG_EN 24, CM_EN 25,
-                           CM_INIT 26
+                           CM_INIT 26, DAR_EN 27
 0x04    GEOM               CHANNELS 8:0, STAGE_SCALE 24:16
 0x08    RANGE              RANGE_START 9:0, RANGE_COUNT 26:16
 0x0C    REPORT             REP_START 9:0, REP_COUNT 26:16
@@ -354,52 +373,66 @@ Offset  Word               Fields
 0xA4    CM_ROW_STRIDE      Bytes between Doppler rows of both maps
 0xA8    reserved           Read by the block, ignored
 0xAC    reserved           Read by the block, ignored
+0xB0    DAR                DAR_FOLDS 2:0, DAR_LOG2D 11:8, bits 39:32 of
+                           DAR_PM_BASE 23:16
+0xB4    DAR_RATIO          DAR_RATIO, the whole word
+0xB8    DAR_PM_BASE        Base of the power map of job A, bits 31:0
+0xBC    DAR_ROW_STRIDE     Bytes between Doppler rows of the power map of
+                           job A
 ======  =================  =============================================
 
 The meaning and legal values of the fields are given below.
 
-=============  ===========================================================
-Field          Meaning
-=============  ===========================================================
-PASS           1 Doppler pass only, 2 range pass only, 3 both
-IRQ_EN         Set IRQ_STATUS.DONE when this descriptor completes
-SNAP_EN        Gather a channel snapshot for every record
-PEAK_EN        Confirm candidates as 3 by 3 local maxima (section 11.1)
-EDGE           Range-edge policy: 0 mirrored, 1 full side alone
-COMBINE        0 AND, 1 OR, 2 Doppler decision only, 3 range decision only
-FFT_LOG2       log2 of the FFT size D (5 to 9). The chirp count equals D.
-NCI_SHIFT      Right shift of the square-law power, 0 to 31
-CHANNELS       Virtual channels C, 1 to 256
-STAGE_SCALE    Bit s halves the output of FFT stage s (section 9.2)
-RANGE_START    First computed range bin
-RANGE_COUNT    Computed range bins R, 1 to 1024, RANGE_START + R at most 1024
-REP_START      First reported range bin
-REP_COUNT      Reported range bins, 0 to R
-REC_LIMIT      Maximum number of records written by the job
-P              Reference cells per side, 2 to 64
-G              Guard cells per side, 0 to 8
-NLOG2          log2 of the group size n for Sum-n (0 to 3)
-MODE           0 CA, 1 GO, 2 SO, 3 OS, 4 censored mean (CM), 5 Sum-n (SUM)
-K              Rank k for OS, CM and SUM
-M, E           Threshold scale M·2^(E-26), M unsigned 16 bits, E 0 to 31
-KE             Rank at a one-sided range edge for OS, CM and SUM
-ANG_EN         Estimate azimuth and elevation for every record (section 14)
-A_LOG2         log2 of the azimuth columns A of the channel grid (3 to 7)
-ROWS           Elevation rows of the channel grid (1 to 16)
-E_LOG2         log2 of the elevation FFT size E (0 to 5). E = 1 turns the
-               elevation FFT off.
-AZ_SCALE       Bit s halves the output of azimuth FFT stage s
-EL_SCALE       Bit s halves the output of elevation FFT stage s
-TBL_BASE       Channel table base (section 8)
-CM_EN          Clutter-map test in the range pass (section 15)
-CM_INIT        Start the clutter map from the powers of this frame. The in
-               map is not read.
-CM_WLOG2       Update shift W of the clutter map (1 to 8)
-CM_COMB        0 AND, 1 OR, 2 clutter-map decision alone (section 15.4)
-CM_IN_BASE     Base of the clutter map read by the job (in map)
-CM_OUT_BASE    Base of the clutter map written by the job (out map)
-CM_ROW_STRIDE  Bytes between Doppler rows, the same for both maps
-=============  ===========================================================
+==============  ===========================================================
+Field           Meaning
+==============  ===========================================================
+PASS            1 Doppler pass only, 2 range pass only, 3 both
+IRQ_EN          Set IRQ_STATUS.DONE when this descriptor completes
+SNAP_EN         Gather a channel snapshot for every record
+PEAK_EN         Confirm candidates as 3 by 3 local maxima (section 11.1)
+EDGE            Range-edge policy: 0 mirrored, 1 full side alone
+COMBINE         0 AND, 1 OR, 2 Doppler decision only, 3 range decision only
+FFT_LOG2        log2 of the FFT size D (5 to 9). The chirp count equals D.
+NCI_SHIFT       Right shift of the square-law power, 0 to 31
+CHANNELS        Virtual channels C, 1 to 256
+STAGE_SCALE     Bit s halves the output of FFT stage s (section 9.2)
+RANGE_START     First computed range bin
+RANGE_COUNT     Computed range bins R, 1 to 1024, RANGE_START + R at most 1024
+REP_START       First reported range bin
+REP_COUNT       Reported range bins, 0 to R
+REC_LIMIT       Maximum number of records written by the job
+P               Reference cells per side, 2 to 64
+G               Guard cells per side, 0 to 8
+NLOG2           log2 of the group size n for Sum-n (0 to 3)
+MODE            0 CA, 1 GO, 2 SO, 3 OS, 4 censored mean (CM), 5 Sum-n (SUM)
+K               Rank k for OS, CM and SUM
+M, E            Threshold scale M·2^(E-26), M unsigned 16 bits, E 0 to 31
+KE              Rank at a one-sided range edge for OS, CM and SUM
+ANG_EN          Estimate azimuth and elevation for every record (section 14)
+A_LOG2          log2 of the azimuth columns A of the channel grid (3 to 7)
+ROWS            Elevation rows of the channel grid (1 to 16)
+E_LOG2          log2 of the elevation FFT size E (0 to 5). E = 1 turns the
+                elevation FFT off.
+AZ_SCALE        Bit s halves the output of azimuth FFT stage s
+EL_SCALE        Bit s halves the output of elevation FFT stage s
+TBL_BASE        Channel table base (section 8)
+CM_EN           Clutter-map test in the range pass (section 15)
+CM_INIT         Start the clutter map from the powers of this frame. The in
+                map is not read.
+CM_WLOG2        Update shift W of the clutter map (1 to 8)
+CM_COMB         0 AND, 1 OR, 2 clutter-map decision alone (section 15.4)
+CM_IN_BASE      Base of the clutter map read by the job (in map)
+CM_OUT_BASE     Base of the clutter map written by the job (out map)
+CM_ROW_STRIDE   Bytes between Doppler rows, the same for both maps
+DAR_EN          Resolve the Doppler fold of every record against the power
+                map of job A (section 16)
+DAR_FOLDS       log2 of the number of fold hypotheses H (1 to 4)
+DAR_LOG2D       log2 of the FFT size D_A of job A (5 to 9)
+DAR_RATIO       ρ, the width of a Doppler bin of this job in bins of job A,
+                unsigned with 14 fraction bits (1 to 2^20 - 1)
+DAR_PM_BASE     Base of the power map of job A
+DAR_ROW_STRIDE  Bytes between Doppler rows of the power map of job A
+==============  ===========================================================
 
 6. Validation
 =============
@@ -444,10 +477,18 @@ Rule  Condition for acceptance
 21    With CM_EN: CM_IN_BASE, CM_OUT_BASE and CM_ROW_STRIDE are multiples of
       16
 22    With CM_EN: CM_ROW_STRIDE ≥ 8·R
+23    DAR_EN = 0, or DESC_SIZE = 256
+24    DAR_EN = 0, or PASS is 2 or 3
+25    With DAR_EN: DAR_FOLDS is 1 to 4
+26    With DAR_EN: DAR_RATIO, the whole 32-bit word, is 1 to 2^20 - 1
+27    With DAR_EN: DAR_LOG2D is 5 to 9
+28    With DAR_EN: DAR_PM_BASE and DAR_ROW_STRIDE are multiples of 16
 ====  ==========================================================================
 
 K and KE are not used in CA, GO and SO, and NLOG2 is used only in SUM. OS
-and CM always work on single cells.
+and CM always work on single cells. Rule 26 looks at the whole word, so a
+ratio of 0x00100000 fails. Without DAR_EN the words from 0xB0 are not read,
+and rules 25 to 28 are not applied.
 
 7. Completion status
 ====================
@@ -514,6 +555,7 @@ Snapshots        SNAP_BASE + i·SNAP_STRIDE + 4c for record i                   
 Channel table    TBL_BASE + 8c, two words per channel                          read
 Clutter map in   CM_IN_BASE + k·CM_ROW_STRIDE + 8r, one 64-bit word            read
 Clutter map out  CM_OUT_BASE + k·CM_ROW_STRIDE + 8r, one 64-bit word           write
+Power map of A   DAR_PM_BASE + b·DAR_ROW_STRIDE + 4r, b a Doppler bin of A     read
 ===============  ============================================================  ==============
 
 The Doppler pass reads the cube only for r in the computed range, m from 0
@@ -524,7 +566,8 @@ the power map for the computed range and every Doppler bin, and reads the
 Doppler cube only for the gathers of SNAP_EN and ANG_EN. With ANG_EN it
 also reads the channel table once. With CM_EN it reads the in map, except
 with CM_INIT, and writes the out map, both for the computed range and every
-Doppler bin (section 15.1). Bytes of a partial beat outside the computed
+Doppler bin (section 15.1). With DAR_EN it reads cells of the power map of
+an earlier job A (section 16.2). Bytes of a partial beat outside the computed
 range are written with their strobes low.
 
 A record is 16 bytes, or 32 bytes with ANG_EN, laid out as below.
@@ -533,6 +576,9 @@ A record is 16 bytes, or 32 bytes with ANG_EN, laid out as below.
 Word    Bits   Field
 ======  =====  ==========================================================
 0       9:0    Range bin r (absolute)
+0       13:10  Fold n, two's complement (DAR_EN only)
+0       14     DAR_HIT (DAR_EN only)
+0       15     DAR_MULTI (DAR_EN only)
 0       24:16  Doppler bin k
 0       28     Doppler decision (bit 31 of the power-map word)
 0       29     Range decision
@@ -553,7 +599,7 @@ Word    Bits   Field
 7       31:16  Lq(Q[v* + 1])
 ======  =====  ==========================================================
 
-The angle words are defined in section 14.
+The fold result is defined in section 16 and the angle words in section 14.
 
 A snapshot holds the C Doppler-cube elements of the record's cell,
 channel 0 first, read from the Doppler cube in memory. The last beat of a
@@ -769,24 +815,30 @@ Detections outside [REP_START, REP_START + REP_COUNT) are discarded and not
 counted anywhere. The others are numbered in (Doppler, range) order, that is
 by k first and then by r, from 0. Detection i is written as record i when
 i < REC_LIMIT. A detection with i ≥ REC_LIMIT is dropped, which sets
-OVERFLOW and increments DROPPED. Nothing is gathered or written to memory
-for it.
+OVERFLOW and increments DROPPED. Nothing is read or written for it.
 
 With SNAP_EN = 1 or ANG_EN = 1 the C elements of every record's cell are
 gathered from the Doppler cube. With SNAP_EN = 1 they are written as the
 record's snapshot. The writes of records and snapshots are issued in the
 order snapshot 0, record 0, snapshot 1, record 1 and so on, with no snapshot
 when SNAP_EN = 0. With ANG_EN = 1 a record is issued only once its angle
-result is known, and the snapshot that follows it is issued after it.
+result is known, and the snapshot that follows it is issued after it. With
+DAR_EN = 1 a record is issued only once the data of all its DAR reads has
+been received (section 16.2).
 
 11.3 Record count
 -----------------
 
 REC_COUNT is the number of records, from record 0 upwards, whose record
-write, whose gather reads (with SNAP_EN = 1 or ANG_EN = 1) and whose snapshot
-write (with SNAP_EN = 1) were all acknowledged without error. It stops at the
-first record that fails. Memory beyond the counted records is undefined after
-an error or an abort.
+write, whose gather reads (with SNAP_EN = 1 or ANG_EN = 1), whose DAR reads
+(with DAR_EN = 1) and whose snapshot write (with SNAP_EN = 1) were all
+acknowledged without error. It stops at the first record that fails. Memory
+beyond the counted records is undefined after an error or an abort.
+
+A record whose write was not issued when a flush started is not written
+(section 12) and is not counted. With DAR_EN the reads of later records can
+be issued before earlier records are written, so which records are written
+before an error depends on timing. The count still follows the rule above.
 
 12. Errors, abort and flush
 ===========================
@@ -800,8 +852,9 @@ Validation fails                                 No data access. Completion with
                                                  next descriptor runs.
 SLVERR or DECERR on a data read or write of a    Flush. Completion with AXI and the first
 job (window table, cube, power map, channel      failing address. The next descriptor runs.
-table, clutter map, gather, Doppler cube, power
-map, clutter map, snapshot or record write)
+table, clutter map, gather, DAR cell, Doppler
+cube, power map, clutter map, snapshot or
+record write)
 Abort while BUSY and before the completion       Flush. Completion with ABORTED, or with AXI
 write is issued                                  if an error response of the job arrives
                                                  before the completion write. The next
@@ -883,13 +936,16 @@ Complex products are exact, with re = a.re·b.re - a.im·b.im and
 im = a.re·b.im + a.im·b.re, and rhe and sat16 apply to each part.
 
 1. Calibration: y_c = sat16(rhe(s_c·g_c, 15)).
-2. TDM Doppler compensation: θ_c = rhe(k_s·F_c, L + 3) mod 512, taken in
-   0 to 511. T'(θ) is T[θ] for θ < 256 and the negated T[θ - 256]
-   (both parts) otherwise. y'_c = sat16(rhe(y_c·T'(θ_c), 14)). With F_c = 0
-   the sample is unchanged. A channel of transmit slot t_c is taken to be
-   sent t_c/N_tx of a chirp period after slot 0, so a target in Doppler bin
-   k_s gives it an extra phase of 2π·k_s·t_c/(N_tx·D). Because
-   T[θ] = exp(-2πi·θ/512), the product with T'(θ_c) removes that phase.
+2. TDM Doppler compensation: θ_c = rhe(v·F_c, L + 3) mod 512, taken in
+   0 to 511, where v = k_s + n·D with DAR_EN = 1, n being the record's fold
+   of section 16.3 (0 when DAR_HIT = 0), and v = k_s with DAR_EN = 0. The
+   product v·F_c is exact. T'(θ) is T[θ] for θ < 256 and the negated
+   T[θ - 256] (both parts) otherwise. y'_c = sat16(rhe(y_c·T'(θ_c), 14)).
+   With F_c = 0 the sample is unchanged. A channel of transmit slot t_c is
+   taken to be sent t_c/N_tx of a chirp period after slot 0, so a target at
+   the unfolded Doppler bin v gives it an extra phase of
+   2π·v·t_c/(N_tx·D). Because T[θ] = exp(-2πi·θ/512), the product with
+   T'(θ_c) removes that phase.
 3. Scatter: the grid G[e][a], e < ROWS and a < A, starts at 0. For c = 0 to
    C-1 in turn, a channel with EN = 1, ROW < ROWS and COL < A sets
    G[ROW][COL] = y'_c, so a later channel overwrites an earlier one on the
@@ -1061,3 +1117,133 @@ undefined, and with CM_IN_BASE = CM_OUT_BASE so are those of the in map.
 Software must then run the next frame of those cells with CM_INIT. A
 descriptor that completes with CONFIG makes no data access and leaves both
 maps unchanged.
+
+16. Doppler ambiguity resolution
+================================
+
+With DAR_EN = 1 the range pass resolves the Doppler fold of every record.
+The host runs two jobs over the same range bins of the same scene with two
+chirp configurations A and B, whose chirp repetition periods differ and
+whose Doppler sizes can differ. Job A runs without DAR_EN and leaves its power map, with the
+Doppler decisions in bit 31, in memory. Job B runs with DAR_EN, and
+DAR_PM_BASE and DAR_ROW_STRIDE locate the power map of job A. For every
+record of job B the block tests H fold hypotheses of the record's Doppler
+bin against that map and writes the chosen fold n into the record, so
+software can form the unfolded Doppler bin k_s + n·D_B. DAR_EN needs a
+256-byte descriptor and the range pass (rules 23 and 24), and it combines
+with SNAP_EN, ANG_EN and CM_EN.
+
+In this section H = 2^DAR_FOLDS, D_A = 2^DAR_LOG2D is the FFT size of job A,
+D_B = 2^FFT_LOG2 is that of job B, and ρ = DAR_RATIO. ρ is the width of a
+Doppler bin of B measured in bins of A, with 14 fraction bits. For chirp
+repetition periods T_A and T_B the host sets it to 2^14·D_A·T_A/(D_B·T_B).
+All arithmetic below is on exact integers and must be reproduced bit for
+bit.
+
+16.1 Hypotheses
+---------------
+
+For a record at Doppler bin k and range bin r of job B, k_s is k for
+k < D_B/2 and k - D_B otherwise. Hypothesis n, for n from -H/2 to H/2 - 1,
+is the unfolded bin u_n = k_s + n·D_B, which fits in 14 bits signed. Its
+centre bin in job A is
+
+.. code-block:: text
+
+   a_n = floor((u_n·ρ + 2^13) / 2^14) mod D_A
+
+The product u_n·ρ is exact and signed (at most 34 bits). The floor is taken
+towards minus infinity for negative values too, so halves round up, and the
+modulo gives the residue from 0 to D_A - 1, which is the low DAR_LOG2D bits
+of the two's-complement value. For example, u_n = -3 and ρ = 18,432 give
+u_n·ρ = -55,296 and floor(-47,104 / 16,384) = -3, so a_n = D_A - 3, and a
+product of -8,192 gives a_n = 0.
+
+Hypothesis n covers three cells of the power map of job A, all at range bin
+r, at the Doppler bins (a_n - 1) mod D_A, a_n and (a_n + 1) mod D_A.
+
+16.2 Cell reads
+---------------
+
+The word of the cell at Doppler bin b of job A is at the power-map address
+of section 8, taken modulo 2^40. Every cell is read as a burst of one beat
+of its own, at the 16-byte aligned address of the beat that holds the word.
+A record therefore takes 3H reads, one for each cell of each hypothesis, and
+a cell that two hypotheses share is read once for each of them. Only records
+are resolved, so a detection outside the reported range or dropped at the
+record limit causes no read.
+
+Every DAR read burst of a record is issued before the first gather burst of
+the same record (SNAP_EN or ANG_EN). Any other order of the DAR reads,
+among themselves and against the other reads of the range pass, is free
+(section 3.1).
+
+16.3 Result
+-----------
+
+A cell hits when bit 31 of its word, the Doppler decision of job A, is 1.
+Its power is bits 30:0. The score of a hypothesis is the largest power among
+its hits. A hypothesis without a hit has no score, while a hit of power 0
+gives a score of 0.
+
+The hypotheses are visited in the order n = 0, -1, +1, -2, +2, ...,
+-(H/2 - 1), +(H/2 - 1), -H/2, so for H = 4 the order is 0, -1, +1, -2. The
+best starts empty. A hypothesis with a score becomes the best when the best
+is empty or when its score is strictly greater than that of the best. Ties
+therefore go to the n nearer 0, and between n and -n to the negative one.
+
+The result of a record is given below. It is written in record word 0
+(section 8), and every other bit and the size of the record are unchanged.
+
+=========  ================================================================
+Result     Value
+=========  ================================================================
+DAR_HIT    1 when at least one hypothesis has a score
+DAR_MULTI  1 when more than one hypothesis has a score. Two hypotheses that
+           share a cell both count.
+n          n of the best hypothesis, or 0 when DAR_HIT = 0
+=========  ================================================================
+
+Without DAR_EN the three fields are 0.
+
+16.4 Angles
+-----------
+
+With ANG_EN = 1 as well, the TDM compensation of section 14.2 (step 2) uses
+the unfolded bin of the chosen hypothesis, because the phase between
+transmit slots follows the true Doppler frequency, not the folded one. The
+rest of section 14 is unchanged.
+
+16.5 Host rules
+---------------
+
+The block does not check the rules below. Rules 1 and 2 make every word
+read one that job A wrote in this frame, and rule 3 is needed for the result
+to resolve the fold.
+
+1. Job A has completed before the range pass of job B starts, and the
+   computed range of job A contains the reported range of job B.
+2. Job B writes no byte of the cells of the power map of job A that it
+   reads. Its own power map, Doppler cube, clutter maps, records and
+   snapshots lie elsewhere. Otherwise the words read are undefined.
+3. The centre bins of the H hypotheses lie at least three bins apart modulo
+   D_A. Otherwise the result is still defined by section 16.3 but does not
+   resolve the fold.
+
+A result depends only on the record's cell and on the map of job A at its
+range bin, so range slices on four instances give the records of one
+instance.
+
+16.6 Errors, abort and reset
+----------------------------
+
+An SLVERR or DECERR on a DAR read ends the job with code AXI and the 16-byte
+aligned address of the failing beat, with source 1 (data read) in ERR_INFO,
+as for every data read (section 12). A DAR read belongs to its record, so a
+record is counted in REC_COUNT only when its DAR reads were acknowledged
+without error as well (section 11.3).
+
+An abort or an error flushes the DAR reads with the rest of the job. No DAR
+read is issued once the flush has started, the data of the outstanding ones
+is discarded, and no record that was not yet issued is written. A reset of
+the block ends them as any other transfer (section 2.2).
