@@ -9,12 +9,16 @@ Eupen-RSP microarchitecture
 1. Design
 =========
 
-Eupen-RSP is built from eleven units around two AXI engines. The Doppler pass
-streams the cube through the corner turn, the FFT and the channel integrator,
-and the range pass streams the power map through the line buffer, the shared
-estimator and the peak check. With angle estimation enabled, eu_ang works on
-the snapshot that eu_det gathers for each record, in accumulator banks that
-eu_nci lends for the range pass. One job runs at a time, and eu_job sequences
+Eupen-RSP is built from thirteen units around two AXI engines. The Doppler
+pass streams the cube through the corner turn, the FFT and the channel
+integrator, and the range pass streams the power map through the line
+buffer, the shared estimator and the peak check. With angle estimation
+enabled, eu_ang works on the snapshot that eu_det gathers for each record,
+in accumulator banks that eu_nci lends for the range pass. With the clutter
+map enabled, eu_cm tests every cell against its history on the way from the
+estimator to the threshold. With ambiguity resolution enabled, eu_dar reads
+the power map of an earlier job through eu_det's gather client and gives
+every record its Doppler fold. One job runs at a time, and eu_job sequences
 its passes. The block has one clock domain at 425 MHz and one asynchronous
 active-low reset.
 
@@ -32,8 +36,9 @@ The data flow is shown below.
                         |     | +<---------------------------------+
                         |     v confirmed detections
                         +--> eu_det <--> eu_ang <-- channel table (eu_rd)
-                               |           ^
-                               |           +-- accumulator banks lent by eu_nci
+                             ^ |           ^
+                  eu_dar <---+ |           +-- accumulator banks lent by eu_nci
+                               |
       AXI AW/W/B <-- eu_wr <---+-- Doppler cube (eu_fft), power map (eu_nci),
                                    records and snapshots (eu_det),
                                    completion (eu_job)
@@ -63,6 +68,10 @@ eu_det   Reported-range filter, record limit, snapshot gather, snapshot
          hold, record writes
 eu_ang   Angle estimation on the gathered snapshots: calibration, TDM
          rotation, scatter, azimuth and elevation FFTs, peak search
+eu_cm    Clutter-map CFAR: map prefetch, update and decision of every cell,
+         map writer
+eu_dar   Doppler ambiguity resolution: hypothesis bins, cell reads through
+         eu_det's gather client, scoring, one fold result per record
 =======  =====================================================================
 
 2. Unit interfaces
@@ -118,13 +127,14 @@ the state they use.
 Client     Unit      Use
 =========  ========  ===============================================
 desc       eu_job    Descriptor fetch, 24 elements, or 44 with
-                     DESC_SIZE = 256
+                     DESC_SIZE = 256 followed by 4 with DAR_EN
 window     eu_fft    Window table, D/2 elements (Doppler pass)
 window     eu_ang    Channel table, 2C elements (range pass, ANG_EN)
 window     eu_cm     In map, D runs of 2R elements (range pass, CM_EN)
 tile       eu_ct     One command per tile row: V bins, D chirps, C channels
 row        eu_pk     One command per power-map row, R elements
 gather     eu_det    Snapshot gather, one element per channel
+gather     eu_dar    DAR cells through eu_det, one element per cell
 =========  ========  ===============================================
 
 2.3 Write engine
@@ -163,6 +173,11 @@ eu_thr to eu_pk   cand_t          Candidates and row-end markers
 eu_pk to eu_det   det_t           Confirmed detections and the end marker
 eu_det to eu_ang  ang_smp_t       Gathered elements, channels in order
 eu_ang to eu_det  ang_res_t       Angle result of each record, in order
+eu_det to eu_dar  dar_req_t       Cell (k, r) of each record, in order
+eu_dar to eu_det  dar_cmd_t       Cell read commands, last marking a record's
+                                  final command
+eu_det to eu_dar  rd_beat_t       Read beats of eu_dar's commands
+eu_dar to eu_det  dar_res_t       Fold result of each record, in order
 ================  ==============  =============================================
 
 3. Doppler pass
@@ -447,9 +462,10 @@ taken before both the load and the clear are complete, whatever the read
 latency. Each element is calibrated and rotated by one complex multiplier
 of three real products, used twice per element, so the path takes at most
 one element every two cycles against about one every five from the gather.
-The rotation angle comes from the product k_s·F_c, and the twiddle ROM has
-two read ports, one giving T' over the full circle for the rotation and one
-for the engine. The ROM holds the first 128 entries of the Doppler FFT's
+The rotation angle comes from the product k_s·F_c, or v·F_c with the
+unfolded bin v of section 9.5, and the twiddle ROM has two read ports, one
+giving T' over the full circle for the rotation and one for the engine. The
+ROM holds the first 128 entries of the Doppler FFT's
 table and forms the rest by quarter turns. An element of an enabled channel
 inside the grid is written to the grid pair that the input path owns.
 Because the channel-to-cell map is fixed for the job, cells that no channel
@@ -667,8 +683,159 @@ alternating maps. The model sets α_cm by Monte Carlo at Pfa = 10^-4 with
 steady-state closed form of the single-pole clutter map,
 Pfa = Π over j ≥ 0 of 1/(1 + α·w·(1-w)^j) with w = 2^-W, within 10%.
 
-9. Reference model statistics
-=============================
+9. Doppler ambiguity resolution
+===============================
+
+With DAR_EN the range pass runs section 16 of the specification on every
+record. A new unit, eu_dar (rtl/dar), sits beside eu_det. eu_det hands it
+the cell of every record, eu_dar reads the cells of each fold hypothesis
+from the power map of job A through eu_det's gather client of eu_rd, and it
+returns one result per record, in record order, which eu_det merges into
+record word 0. No SRAM is added.
+
+9.1 Ports
+---------
+
+The ports of eu_dar are listed below.
+
+=======================  =====  =========  ==================================
+Port                     Dir    Type       Function
+=======================  =====  =========  ==================================
+clk_i                    in     logic      Clock
+rst_ni                   in     logic      Asynchronous reset, active low
+cfg_i                    in     cfg_t      Shadow configuration, stable
+                                           during the job
+start_i                  in     logic      One cycle at the start of the
+                                           range pass
+flush_i                  in     logic      Job flush, as eu_det's
+req_valid_i              in     logic      Record cell valid
+req_ready_o              out    logic      Record cell ready
+req_i                    in     dar_req_t  Doppler bin and absolute range
+                                           bin of a record, in record order,
+                                           only with DAR_EN
+cmd_valid_o              out    logic      Read command valid
+cmd_ready_i              in     logic      Read command ready
+cmd_o                    out    dar_cmd_t  Gather command, last on the final
+                                           command of the record
+data_valid_i             in     logic      Beat of one of eu_dar's commands,
+                                           taken in the cycle it arrives
+data_i                   in     rd_beat_t  Packed elements of that beat
+res_valid_o              out    logic      Result valid
+res_ready_i              in     logic      Result ready
+res_o                    out    dar_res_t  n, DAR_HIT and DAR_MULTI of one
+                                           record, in record order
+busy_o                   out    logic      Anything queued, in flight or
+                                           not yet returned
+=======================  =====  =========  ==================================
+
+busy_o is ORed into units_idle of eu_top, so the range-pass drain and a
+flush wait for eu_dar as for every other unit.
+
+9.2 Hypothesis pipeline
+-----------------------
+
+Record cells wait in a queue of a few entries. For the record at its head,
+eu_dar steps through the hypotheses one at a time in visiting order. For
+each it forms u = k_s + n·D_B, the product u·ρ in one pipelined multiplier
+of 14 bits signed by 20 bits unsigned, and a = ((u·ρ + 2^13) >>> 14) mod D_A,
+which is the low DAR_LOG2D bits of the shifted sum. The first bin
+(a - 1) mod D_A shows whether the three bins wrap past D_A - 1. The start
+address DAR_PM_BASE + bin·DAR_ROW_STRIDE + 4r is 40 bits wide and is formed
+in pipeline stages of its own.
+
+9.3 Commands
+------------
+
+Each hypothesis is one gather command of three cells, or two where its bins
+wrap, the cells up to bin D_A - 1 first and then those from bin 0. A command
+has run_elems = 1, runs1 = its cells, stride1 = DAR_ROW_STRIDE, runs2 = 1 and
+gather set, so eu_rd fetches every cell as a single-beat burst and packs the
+elements of the command into beats from lane 0. dar_cmd_t.last marks the
+final command of a record.
+
+eu_det owns the gather client and serves it in record order: the commands of
+record i up to the one marked last, then the snapshot gather of record i
+(SNAP_EN or ANG_EN), then record i + 1. eu_rd serves the commands of one
+client in order, so eu_det keeps a queue of the owners of the commands it
+has issued and routes every reservation and every returned beat to the
+owner of its command. It grants the reservations of eu_dar's commands at
+once, because eu_dar takes every beat in the cycle it arrives. The queue of
+eu_dar holds records ahead of the record writes, so the reads of record
+i + 1 start while record i still waits for its data, its snapshot or its
+angle, and the read latency of one record overlaps the next.
+
+9.4 Scoring and results
+-----------------------
+
+Beats return in command order, so the elements arrive in the order of the
+hypotheses and of their cells. Each element is scored as it arrives. Bit 31
+is the hit and bits 30:0 the power. The best score so far is replaced only
+by a strictly greater one, and a count of the hypotheses with a score,
+held at 2, gives DAR_MULTI. After the last beat of the record's last
+command the result goes to eu_det through a small result queue, so a
+result that eu_det is not ready for never holds up the beats behind it.
+
+9.5 Changes in eu_det, eu_ang and eu_job
+----------------------------------------
+
+eu_det hands eu_dar the cell of every record after the reported-range filter
+and the record limit, in record order. A record is issued for writing only
+once its DAR result, its snapshot and, with ANG_EN, its angle are present,
+so the write order of the specification is unchanged. The result is merged
+into bits 15:10 of record word 0. With ANG_EN, every sample that eu_det
+passes to eu_ang carries the record's n in ang_smp_t.fold. Scoring ends a
+few cycles after the last DAR beat of the record, so the first sample of a
+record is held until its result is present. Without DAR_EN, fold and the
+record bits are 0 and no cycle changes.
+
+eu_ang forms the rotation angle from v = k_s + fold·D_B, 14 bits signed, in
+place of k_s. The product with the 12-bit F_c widens, and the pipeline
+timing stays as it is.
+
+eu_job decodes CTRL bit 27 and, in a ring of 256-byte descriptors with that
+bit set in the first beat, fetches the beat at descriptor + 0xB0 as a second
+command of four elements into words 44 to 47 of the raw descriptor. It
+applies rules 23 to 28 after rule 22 and reports VERSION 1.3. Without
+DAR_EN the descriptor fetch is exactly that of earlier releases.
+
+9.6 Flush and errors
+--------------------
+
+A flush empties the record queue, the hypothesis pipeline, the count of
+beats still to come and the result queue. eu_det stops routing beats to
+eu_dar, and eu_rd discards the data of the outstanding reads. An error
+response on a DAR read reaches eu_job through eu_rd as any gather error does,
+and the beat carries the error flag. Such a beat is never scored into a
+result, so a record whose DAR read failed is never issued, as a snapshot
+beat with the flag is never sent. The record counter of eu_det therefore
+keeps counting acknowledged record writes in order and needs no change.
+
+9.7 Budgets
+-----------
+
+The figures below are the targets of the feature.
+
+=============================================  ===================================
+Item                                           Target
+=============================================  ===================================
+eu_dar area in make synth                      at most 700 µm²
+Growth of the block for the feature            at most 900 µm²
+SRAM added                                     none
+Range-pass cycles of a 294 x 256 range-only    at most 10% more with DAR_EN at
+job, OS range CFAR (P = 16, G = 2), 64         H = 16 than without
+targets at random cells, no snapshots
+The same job with SNAP_EN at C = 192           measured and reported
+Targets given their true fold in the model     at least 90% of those detected
+=============================================  ===================================
+
+The cycle figures are taken with the memory model of the requirements (read
+latency 120 to 200 cycles, random stalls). The fold figure comes from two
+generated configurations of one scene with D_A = D_B = 128, H = 8, ρ placing
+the hypotheses at least 8 bins apart, and targets 20 dB above the noise in
+both configurations at velocities drawn uniformly within the H folds.
+
+10. Reference model statistics
+==============================
 
 The reference model sets every CFAR multiplier as the Sum-CFAR paper does
 ("A CFAR Algorithm Based on Summations Processing", section 3). Homogeneous
