@@ -465,12 +465,11 @@ one element every two cycles against about one every five from the gather.
 The rotation angle comes from the product k_s·F_c, or v·F_c with the
 unfolded bin v of section 9.5, and the twiddle ROM has two read ports, one
 giving T' over the full circle for the rotation and one for the engine. The
-ROM holds the first 128 entries of the Doppler FFT's
-table and forms the rest by quarter turns. An element of an enabled channel
-inside the grid is written to the grid pair that the input path owns.
-Because the channel-to-cell map is fixed for the job, cells that no channel
-reaches stay zero after the clear, and each record rewrites only its own
-cells.
+ROM holds the first 128 entries of the Doppler FFT's table and forms the
+rest by quarter turns. An element of an enabled channel inside the grid is
+written to the grid pair that the input path owns. Because the
+channel-to-cell map is fixed for the job, cells that no channel reaches stay
+zero after the clear, and each record rewrites only its own cells.
 
 7.3 Engine
 ----------
