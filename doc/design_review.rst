@@ -383,8 +383,7 @@ form, and found no fault there. The findings are listed below.
 The change that moves the map writer's beats into lent banks was reviewed in
 the same way, from the requirements and the plan alone, with the plan for
 Doppler ambiguity resolution. The two findings on the writer are listed
-below. The findings on ambiguity resolution join this table with that
-feature.
+below, and those on ambiguity resolution in section 7.
 
 .. list-table::
    :header-rows: 1
@@ -458,3 +457,65 @@ the form of the tables above.
      - tb_job (a client keeps its last command for up to 80 cycles after
        dop_done or rng_done while eu_wr is idle), eu_drain_check in every
        top-level test
+
+7. Doppler ambiguity resolution
+===============================
+
+The plan for ambiguity resolution (eu_dar, the gather client shared with
+eu_det, the fold in the record and in the angle rotation, and the DAR
+descriptor words) was reviewed in the same way, from the requirements and
+the plan alone. The reviewer also worked the hypothesis arithmetic at its
+extremes (the product range, the floor for negative u, the wraps at bin 0
+and D_A - 1, the tie order, n in four bits), looked for a deadlock among the
+shared gather client, the snapshot holds, the clutter-map writer and eu_wr
+with every feature on, and recomputed the 10% range-pass budget and the 90%
+resolution test, and found no fault there. The findings are listed below.
+A test listed in the known-issues list of the README does not yet show the
+fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 35
+     - D_B = 128, a channel in transmit slot 3 of 12 (F_c = 1024), k_s = 10
+       and a true fold of n = +1 (u = 138). eu_ang rotates by
+       θ = rhe(10·1024, 10) = 10 where the TDM phase of the true velocity
+       needs 138, so the angle is 90° off on slot 3, 180° on slot 6 and
+       270° on slot 9. The record carries n = +1 beside an angle computed
+       for n = 0, and eu_ang receives the samples before the result exists.
+     - High
+     - Within a record the DAR reads go before the snapshot reads. With
+       DAR_EN and ANG_EN the TDM rotation uses v = k_s + n·D_B (n = 0
+       without a hit), in RTL and model (specification section 14.2).
+     - top_dar_ang12 (a 12-transmitter job with DAR_EN and ANG_EN, targets
+       at folds other than 0, records against the model)
+   * - 36
+     - Record 9's write is outstanding, record 10's DAR reads are back and
+       record 11's first DAR read returns SLVERR. Whether record 10 was
+       issued before the error depends on timing, so REC_COUNT is 10 or 11
+       and the model cannot give one figure.
+     - Medium
+     - No change in hardware. REC_COUNT keeps its definition, the records
+       in order whose own reads and writes were all acknowledged without
+       error, record writes acknowledged during the flush included. The
+       specification states the timing dependence (section 11.3), and the
+       test checks REC_COUNT against the record writes acknowledged on the
+       bus and the model's records up to it.
+     - top_dar_err_sweep (an error on a DAR read with record writes
+       outstanding, at several placements)
+   * - 37
+     - D_A = 256, D_B = 64 and T_A/T_B = 9/8 need ρ = 73,728, above
+       65,535, and D_A = 512, D_B = 128 with T_A = T_B need 65,536. Both
+       passed validation but could not be encoded in a 16-bit ratio.
+     - Low
+     - DAR_RATIO has 20 bits, six integer and fourteen fraction bits.
+       Validation rejects 0 and every value from 2^20 (rule 26).
+     - top_dar_validation (rules 23 to 28 at and one past their limits),
+       top_dar_ratio (D_A unlike D_B, ρ below and above 2^14, and a job at
+       D_A = 512, D_B = 32)
