@@ -1124,12 +1124,12 @@ maps unchanged.
 With DAR_EN = 1 the range pass resolves the Doppler fold of every record.
 The host runs two jobs over the same range bins of the same scene with two
 chirp configurations A and B, whose chirp repetition periods differ and
-whose Doppler sizes can differ. Job A runs without DAR_EN and leaves its power map, with the
-Doppler decisions in bit 31, in memory. Job B runs with DAR_EN, and
-DAR_PM_BASE and DAR_ROW_STRIDE locate the power map of job A. For every
-record of job B the block tests H fold hypotheses of the record's Doppler
-bin against that map and writes the chosen fold n into the record, so
-software can form the unfolded Doppler bin k_s + n·D_B. DAR_EN needs a
+whose Doppler sizes can differ. Job A runs without DAR_EN and leaves its
+power map, with the Doppler decisions in bit 31, in memory. Job B runs with
+DAR_EN, and DAR_PM_BASE and DAR_ROW_STRIDE locate the power map of job A.
+For every record of job B the block tests H fold hypotheses of the record's
+Doppler bin against that map and writes the chosen fold n into the record,
+so software can form the unfolded Doppler bin k_s + n·D_B. DAR_EN needs a
 256-byte descriptor and the range pass (rules 23 and 24), and it combines
 with SNAP_EN, ANG_EN and CM_EN.
 
@@ -1160,7 +1160,9 @@ u_n·ρ = -55,296 and floor(-47,104 / 16,384) = -3, so a_n = D_A - 3, and a
 product of -8,192 gives a_n = 0.
 
 Hypothesis n covers three cells of the power map of job A, all at range bin
-r, at the Doppler bins (a_n - 1) mod D_A, a_n and (a_n + 1) mod D_A.
+r, at the Doppler bins (a_n - 1) mod D_A, a_n and (a_n + 1) mod D_A. At
+a_n = 0 these are the bins D_A - 1, 0 and 1, and at a_n = D_A - 1 the bins
+D_A - 2, D_A - 1 and 0.
 
 16.2 Cell reads
 ---------------
