@@ -686,9 +686,9 @@ Pfa = Π over j ≥ 0 of 1/(1 + α·w·(1-w)^j) with w = 2^-W, within 10%.
 ===============================
 
 With DAR_EN the range pass runs section 16 of the specification on every
-record. A new unit, eu_dar (rtl/dar), sits beside eu_det. eu_det hands it
-the cell of every record, eu_dar reads the cells of each fold hypothesis
-from the power map of job A through eu_det's gather client of eu_rd, and it
+record. A new unit, eu_dar (rtl/dar), sits beside eu_det, which hands it
+the cell of every record. eu_dar reads the cells of each fold hypothesis
+from the power map of job A through eu_det's gather client of eu_rd and
 returns one result per record, in record order, which eu_det merges into
 record word 0. No SRAM is added.
 
