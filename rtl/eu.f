@@ -18,4 +18,5 @@ rtl/common/eu_rr_arb.sv
 -f rtl/det/det.f
 -f rtl/ang/ang.f
 -f rtl/cm/cm.f
+-f rtl/dar/dar.f
 rtl/eu_top.sv

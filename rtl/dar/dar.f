@@ -1,0 +1,3 @@
+rtl/dar/eu_dar_cmd.sv
+rtl/dar/eu_dar_score.sv
+rtl/dar/eu_dar.sv
