@@ -134,10 +134,11 @@ module eu_dar_cmd
           end
         end
         WalkSetup: begin
-          walk_step_q <= walk_step_q - 1'b1;
           if (walk_step_q == '0) begin
             walk_q <= WalkHyp;
             fold_q <= '0;
+          end else begin
+            walk_step_q <= walk_step_q - 1'b1;
           end
         end
         WalkHyp: begin
@@ -246,9 +247,10 @@ module eu_dar_cmd
         eng_q      <= EngMul;
         eng_step_q <= LastStep - 1'b1;
       end else if (eng_q == EngMul) begin
-        eng_step_q <= eng_step_q - 1'b1;
         if (eng_step_q == '0) begin
           eng_q <= EngReady;
+        end else begin
+          eng_step_q <= eng_step_q - 1'b1;
         end
       end else if (load_first) begin
         eng_q <= EngIdle;
