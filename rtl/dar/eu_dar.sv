@@ -147,7 +147,7 @@ module eu_dar
 
   // Read only by the assertions
   logic unused_status;
-  assign unused_status = cmd_busy ^ score_busy ^ res_room;
+  assign unused_status = start_i ^ cmd_busy ^ score_busy ^ res_room ^ (^res_count);
 
   // ===========================================================================
   // Assertions

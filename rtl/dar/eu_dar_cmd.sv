@@ -65,7 +65,10 @@ module eu_dar_cmd
 
   // Setup forms q0 = k_s*rho + 2^13 with bit L-1 of k weighted negative,
   // which is k_s for a k below D_B. Hypothesis n is then q0 + n*rho*D_B,
-  // walked outwards from q0 by one add of rho*D_B per hypothesis.
+  // walked outwards from q0 by one add of rho*D_B per hypothesis. The next
+  // record is loaded, with its first product step, as the last hypothesis is
+  // taken, so the walk keeps up with the row offset at nine cycles a
+  // hypothesis.
 
   typedef enum logic [1:0] {
     WalkIdle,
@@ -93,12 +96,16 @@ module eu_dar_cmd
   logic        [    PosW-1:0] hyp_pos;
   logic        [DopplerW-1:0] hyp_bin;
 
-  assign req_ready_o = (walk_q == WalkIdle) && !flush_i;
+  assign req_ready_o = ((walk_q == WalkIdle) || (hyp_take && hyp_last)) && !flush_i;
   assign load        = req_valid_i && req_ready_o;
   assign setup       = (walk_q == WalkSetup);
 
   always_comb begin
-    if (setup) begin
+    if (load) begin
+      walk_a   = RoundStart << 1;
+      walk_b   = req_i.doppler[DopplerW-1] ? ratio : '0;
+      subtract = (sign_step == LastStep);
+    end else if (setup) begin
       walk_a   = {neg_q[PosW-2:0], 1'b0};
       walk_b   = doppler_q[walk_step_q] ? ratio : '0;
       subtract = (walk_step_q == sign_step);
@@ -130,7 +137,7 @@ module eu_dar_cmd
         WalkIdle: begin
           if (load) begin
             walk_q      <= WalkSetup;
-            walk_step_q <= LastStep;
+            walk_step_q <= LastStep - 1'b1;
           end
         end
         WalkSetup: begin
@@ -142,7 +149,10 @@ module eu_dar_cmd
           end
         end
         WalkHyp: begin
-          if (hyp_take) begin
+          if (load) begin
+            walk_q      <= WalkSetup;
+            walk_step_q <= LastStep - 1'b1;
+          end else if (hyp_take) begin
             fold_q <= next_fold(fold_q);
             if (hyp_last) begin
               walk_q <= WalkIdle;
@@ -158,7 +168,7 @@ module eu_dar_cmd
     if (load) begin
       doppler_q <= req_i.doppler;
       range_q   <= req_i.range_bin;
-      neg_q     <= RoundStart;
+      neg_q     <= walk_sum;
     end else if (setup) begin
       neg_q <= walk_sum;
       if (walk_step_q == '0) begin

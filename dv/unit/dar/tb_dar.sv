@@ -122,6 +122,9 @@ module tb_dar;
   logic clk;
   logic rst_n;
 
+  // Reset from time 0, and again in the middle of some cases
+  assign rst_n = !boot_reset && !traffic_reset;
+
   initial clk = 1'b0;
   always #1 clk = !clk;
 
@@ -166,11 +169,11 @@ module tb_dar;
   // ===========================================================================
 
   case_t       cur;
-  int unsigned rec_k           [ $];
-  int unsigned rec_r           [ $];
-  cmd_exp_t    cmd_q           [ $];
-  res_exp_t    res_q           [ $];
-  beat_t       flight_q        [ $];
+  int unsigned rec_k            [ $];
+  int unsigned rec_r            [ $];
+  cmd_exp_t    cmd_q            [ $];
+  res_exp_t    res_q            [ $];
+  beat_t       flight_q         [ $];
 
   longint      cycle;
   int          errors;
@@ -186,18 +189,21 @@ module tb_dar;
   bit          after_stop;
   longint      last_due;
   longint      first_cmd_cycle;
-  longint      last_cmd_cycle;
+  longint      last_start_cycle;
+  int unsigned starts_seen;
+  int unsigned splits_at_start;
   longint      prev_cmd_cycle;
   int unsigned prev_cmd_record;
   longint      hyp_cycles;
   int unsigned hyp_gaps;
   int unsigned split_cmds;
   bit          start_pending;
-  int unsigned boot_cycles;
+  logic        boot_reset;
+  logic        traffic_reset;
 
   // Flush and reset coverage: which states of eu_dar they met
-  int unsigned stop_walk       [ 3];
-  int unsigned stop_eng        [ 3];
+  int unsigned stop_walk        [ 3];
+  int unsigned stop_eng         [ 3];
   int unsigned stop_second;
   int unsigned stop_scoring;
   int unsigned stop_results;
@@ -206,7 +212,7 @@ module tb_dar;
   int unsigned model_errors;
   int unsigned hits_seen;
   int unsigned multis_seen;
-  int unsigned folds_seen      [16];
+  int unsigned folds_seen       [16];
 
   task automatic fail(string text);
     errors++;
@@ -303,9 +309,6 @@ module tb_dar;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!running) begin
-      // Reset at the start, then held off between cases
-      rst_n <= (boot_cycles == 0);
-      if (boot_cycles != 0) boot_cycles = boot_cycles - 1;
       req_valid  <= 1'b0;
       cmd_ready  <= 1'b0;
       res_ready  <= 1'b0;
@@ -322,7 +325,7 @@ module tb_dar;
       // The cycle after reset already offers a record
       reset_cycles = reset_cycles - 1;
       if (reset_cycles == 0) begin
-        rst_n <= 1'b1;
+        traffic_reset <= 1'b0;
         after_stop = 1'b1;
         if (sent < rec_k.size()) begin
           req_valid     <= 1'b1;
@@ -386,18 +389,19 @@ module tb_dar;
                 cmd.cmd.runs2 != 1 || cmd.cmd.stride2 != 0 || cmd.cmd.gather !== 1'b1) begin
               fail("command shape");
             end
-            if (e.cells < 3) split_cmds++;
-
-            // Cycles per hypothesis within a record, commands taken at once
-            if (cur.cmd_stall == 0 && first_cmd_cycle < 0) first_cmd_cycle = cycle;
-            if (cur.cmd_stall == 0 && prev_cmd_cycle >= 0 && prev_cmd_record == e.record &&
-                e.cells == 3) begin
+            // Record starts and hypothesis spacing, for the rate
+            if (e.record != prev_cmd_record || prev_cmd_cycle < 0) begin
+              if (first_cmd_cycle < 0) first_cmd_cycle = cycle;
+              last_start_cycle = cycle;
+              starts_seen++;
+              splits_at_start = split_cmds;
+            end else if (e.cells == 3) begin
               hyp_cycles += cycle - prev_cmd_cycle;
               hyp_gaps++;
             end
+            if (e.cells < 3) split_cmds++;
             prev_cmd_cycle  = cycle;
             prev_cmd_record = e.record;
-            last_cmd_cycle  = cycle;
           end
           b.due = cycle + longint'($urandom_range(cur.lat_max, cur.lat_min));
           if (b.due <= last_due) b.due = last_due + 1;
@@ -442,7 +446,7 @@ module tb_dar;
         note_stop();
         stop_armed = 1'b0;
         if (cur.reset) begin
-          rst_n <= 1'b0;
+          traffic_reset <= 1'b1;
           reset_cycles = $urandom_range(4, 1);
           drop_expectations();
         end else begin
@@ -513,6 +517,10 @@ module tb_dar;
     outstanding     = 0;
     last_due        = 0;
     first_cmd_cycle = -1;
+    starts_seen     = 0;
+    split_cmds      = 0;
+    hyp_cycles      = 0;
+    hyp_gaps        = 0;
     prev_cmd_cycle  = -1;
     stop_armed      = 1'b1;
     after_stop      = 1'b0;
@@ -781,11 +789,13 @@ module tb_dar;
     run_case(c);
   endtask
 
-  // Command rate: no stalls, records back to back
-  task automatic directed_rate();
-    case_t c;
-    real   per_hyp;
-    c = quiet_case("rate, H 16", 4, 9, 8, 18432);
+  // Command rate: no stalls, records back to back. Every hypothesis must
+  // take at most nine cycles, three a cell, with one more for a split.
+  task automatic directed_rate(int unsigned folds);
+    case_t       c;
+    longint      span;
+    int unsigned hyps;
+    c = quiet_case($sformatf("rate, H %0d", 1 << folds), folds, 9, 8, 18432);
     c.hit_rate = 100;
     c.records = 40;
     c.req_gap = 0;
@@ -796,15 +806,15 @@ module tb_dar;
     c.lat_max = 20;
     dar_mem_setup(11, c.hit_rate, PowerFull);
     random_records(c);
-    hyp_cycles = 0;
-    hyp_gaps   = 0;
     run_case(c);
-    per_hyp = real'(hyp_cycles) / real'(hyp_gaps);
-    $display(
-        "rate: %0d records of 48 cells in %0d cycles, %0.2f cycles per cell, %0.2f per hypothesis",
-        c.records, last_cmd_cycle - first_cmd_cycle,
-        real'(last_cmd_cycle - first_cmd_cycle) / real'(48 * (c.records - 1) + 1), per_hyp);
-    if (per_hyp > 9.0) fail("hypotheses slower than three cycles a cell");
+    span = last_start_cycle - first_cmd_cycle;
+    hyps = (starts_seen - 1) << folds;
+    $display("rate: H %0d, %0d records in %0d cycles, %0.2f cycles per cell, %0.2f per hypothesis",
+             1 << folds, starts_seen - 1, span, real'(span) / real'(3 * hyps),
+             real'(hyp_cycles) / real'(hyp_gaps));
+    if (span > 9 * longint'(hyps) + longint'(splits_at_start) / 2) begin
+      fail("records slower than three cycles a cell");
+    end
   endtask
 
   // A flush, then a reset, in each phase of eu_dar
@@ -853,10 +863,11 @@ module tb_dar;
   initial begin
     int unsigned seed;
     int unsigned count;
-    boot_cycles = 3;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    boot_reset    = 1'b1;
+    traffic_reset = 1'b0;
+    // make's SEED reaches $urandom through +verilator+seed; +seed= overrides it
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("cases=%d", count)) count = 60;
-    void'($urandom(seed));
 
     running        = 1'b0;
     errors         = 0;
@@ -878,12 +889,15 @@ module tb_dar;
     foreach (stop_eng[i]) stop_eng[i] = 0;
     foreach (folds_seen[i]) folds_seen[i] = 0;
     start_pending = 1'b0;
-    repeat (5) @(posedge clk);
+    repeat (3) @(posedge clk);
+    boot_reset = 1'b0;
+    repeat (2) @(posedge clk);
 
     directed_wraps();
     directed_scores();
     directed_sizes();
-    directed_rate();
+    directed_rate(4);
+    directed_rate(1);
     directed_stops();
 
     for (int i = 0; i < count; i++) begin
