@@ -85,6 +85,7 @@ module eu_dar_cmd
   logic signed [DarFoldW-1:0] fold_q;
 
   logic                       load;
+  logic                       load_slot;
   logic                       setup;
   logic                       subtract;
   logic        [    PosW-1:0] walk_a;
@@ -100,8 +101,13 @@ module eu_dar_cmd
   assign load        = req_valid_i && req_ready_o;
   assign setup       = (walk_q == WalkSetup);
 
+  // The adder is free for a load while idle and at the last hypothesis. Its
+  // operands follow the state alone, so the command handshake only enables
+  // the write.
+  assign load_slot   = (walk_q == WalkIdle) || (hyp_valid && hyp_last);
+
   always_comb begin
-    if (load) begin
+    if (load_slot) begin
       walk_a   = RoundStart << 1;
       walk_b   = req_i.doppler[DopplerW-1] ? ratio : '0;
       subtract = (sign_step == LastStep);
@@ -332,11 +338,11 @@ module eu_dar_cmd
   end
 
   assign cmd_valid_o = cmd_valid_q;
+  assign busy_o      = (walk_q != WalkIdle) || (eng_q != EngIdle) || second_q || cmd_valid_q;
+
   // The low bits of the walk carry into the bin and are not read themselves
   logic unused_bits;
   assign unused_bits = (^cfg_i) ^ (^hyp_pos[DarRatioQ-1:0]);
-
-  assign busy_o      = (walk_q != WalkIdle) || (eng_q != EngIdle) || second_q || cmd_valid_q;
 
   // ===========================================================================
   // Assertions
@@ -351,9 +357,10 @@ module eu_dar_cmd
       load |-> (cfg_i.dar_folds >= DarFoldsW'(DarFoldsMin)) && (cfg_i.dar_folds <= DarFoldsW'(DarFoldsMax)))
   `EU_ASSERT(
       log2d_in_range,
-      load |-> (cfg_i.dar_log2d >= DarLog2W'(FftLog2Min)) && (cfg_i.dar_log2d <= DarLog2W'(FftLog2Max)))
+      load |-> (cfg_i.dar_log2d >= DarLog2W'(FftLog2Min)) && (cfg_i.dar_log2d <= DarLog2W'(DopplerW)))
   `EU_ASSERT(ready_has_no_second, (eng_q == EngReady) |-> !second_q)
   `EU_ASSERT(take_when_free, hyp_take |-> (eng_q != EngMul))
+  `EU_ASSERT(load_in_slot, load |-> load_slot)
   `EU_ASSERT(cells_in_hypothesis, cmd_valid_o |-> (cmd_cells_q != '0))
   `EU_ASSERT(step_bounded, walk_step_q <= LastStep && eng_step_q <= LastStep)
   `EU_COVER(wrap_at_zero, hyp_take && wrap_low)
