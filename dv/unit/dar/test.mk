@@ -19,7 +19,7 @@ TESTS += tb_dar
 # Verilator's own make does not see the library, so the binary is removed to
 # have it linked again
 tb_dar: TB_TOP  = tb_dar
-tb_dar: TB_SRCS = $(PKG_RTL) rtl/common/eu_fifo.sv $(DAR_RTL) dv/unit/dar/tb_dar.sv \
+tb_dar: TB_SRCS = $(PKG_RTL) rtl/common/eu_fifo.sv $(DAR_RTL) dv/unit/dar/tb_dar.sv dv/formal/eu_dar_sva.sv \
                   $(abspath $(DAR_LIB))
 tb_dar: $(DAR_LIB)
 	@rm -f $(BUILD)/$@/obj/sim
