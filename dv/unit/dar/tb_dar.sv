@@ -307,6 +307,7 @@ module tb_dar;
   // ===========================================================================
 
   always @(posedge clk) begin
+    bit deliver;
     cycle <= cycle + 1;
     if (!running) begin
       req_valid  <= 1'b0;
@@ -470,9 +471,8 @@ module tb_dar;
 
       // Read data in command order, one beat a cycle at most
       data_valid <= 1'b0;
-      if (flight_q.size() > 0 && flight_q[0].due <= cycle && $urandom_range(
-              99
-          ) >= cur.beat_gap) begin
+      deliver = (flight_q.size() > 0) && ($urandom_range(99) >= cur.beat_gap);
+      if (deliver && flight_q[0].due <= cycle) begin
         beat_t b;
         b = flight_q.pop_front();
         data_valid <= 1'b1;
