@@ -430,3 +430,175 @@ void eu_gen_ang_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, const 
     }
   }
 }
+
+/* ===========================================================================
+ * Two chirp configurations
+ * =========================================================================== */
+
+uint32_t eu_dar_ratio(unsigned log2d_a, double t_a, unsigned log2d_b, double t_b) {
+  double ratio = 16384.0 * ldexp(t_a, (int)log2d_a) / ldexp(t_b, (int)log2d_b);
+  return (uint32_t)lround(ratio);
+}
+
+void eu_dar_scene_init(eu_dar_scene_t *scene, unsigned log2d_a, unsigned log2d_b, uint32_t ratio,
+                       double noise) {
+  memset(scene, 0, sizeof(*scene));
+  scene->log2d_a = log2d_a;
+  scene->log2d_b = log2d_b;
+  scene->ratio   = ratio;
+  scene->noise   = noise;
+}
+
+void eu_dar_scene_target(eu_dar_scene_t *scene, unsigned r, double u, double snr_db, double az,
+                         double el) {
+  if (scene->targets >= EU_DAR_SCENE_TARGETS) return;
+  eu_dar_target_t *t = &scene->target[scene->targets++];
+  t->r      = r;
+  t->u      = u;
+  t->snr_db = snr_db;
+  t->az     = az;
+  t->el     = el;
+  t->phase  = 0.61 * scene->targets + 0.23 * r;
+}
+
+void eu_dar_scene_random(eu_dar_scene_t *scene, eu_rng_t *rng, unsigned r0, unsigned r1,
+                         unsigned spacing, unsigned count, unsigned folds, double snr_db,
+                         unsigned a_log2, unsigned e_log2) {
+  double   d_b   = (double)(1u << scene->log2d_b);
+  double   h     = (double)(1u << folds);
+  unsigned slots = spacing ? (r1 - r0 + spacing - 1) / spacing : r1 - r0;
+  unsigned used[1024];
+
+  /* range slots drawn without repetition */
+  if (slots > 1024) slots = 1024;
+  for (unsigned i = 0; i < slots; i++) used[i] = i;
+  for (unsigned n = 0; n < count && n < slots; n++) {
+    unsigned j    = n + eu_rng_below(rng, slots - n), slot = used[j];
+    used[j]       = used[n];
+    used[n]       = slot;
+    unsigned r    = r0 + slot * (spacing ? spacing : 1);
+    double   u    = d_b * (h * eu_rng_uniform(rng) - (h + 1.0) / 2.0) - 0.5;
+    double   az   = a_log2 ? eu_rng_uniform(rng) * (1u << a_log2) : 0.0;
+    double   el   = e_log2 ? eu_rng_uniform(rng) * (1u << e_log2) : 0.0;
+    eu_dar_scene_target(scene, r, u, snr_db, az, el);
+  }
+}
+
+double eu_dar_target_u(const eu_dar_scene_t *scene, const eu_dar_target_t *t, eu_dar_job_t job) {
+  return job == EU_DAR_JOB_B ? t->u : t->u * scene->ratio / 16384.0;
+}
+
+unsigned eu_dar_target_bin(const eu_dar_scene_t *scene, const eu_dar_target_t *t,
+                           eu_dar_job_t job) {
+  long d = 1L << (job == EU_DAR_JOB_B ? scene->log2d_b : scene->log2d_a);
+  long k = lround(eu_dar_target_u(scene, t, job)) % d;
+  return (unsigned)(k < 0 ? k + d : k);
+}
+
+int eu_dar_true_fold(const eu_dar_scene_t *scene, const eu_dar_target_t *t, unsigned k) {
+  double d_b = (double)(1u << scene->log2d_b);
+  double ks  = k < (1u << scene->log2d_b) / 2 ? (double)k : (double)k - d_b;
+  return (int)lround((t->u - ks) / d_b);
+}
+
+double eu_dar_target_amp(const eu_dar_scene_t *scene, const eu_dar_target_t *t, eu_dar_job_t job) {
+  double d = (double)(1u << (job == EU_DAR_JOB_B ? scene->log2d_b : scene->log2d_a));
+  return scene->noise * sqrt(2.0 * pow(10.0, t->snr_db / 10.0) / d);
+}
+
+void eu_gen_dar_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc,
+                     const eu_dar_scene_t *scene, eu_dar_job_t job, const eu_grid_t *grid,
+                     unsigned r0, unsigned r1) {
+  unsigned d = 1u << desc->log2d;
+  for (unsigned c = 0; c < desc->chan; c++) {
+    for (unsigned m = 0; m < d; m++) {
+      for (unsigned r = r0; r < r1; r++) {
+        double re = scene->noise * eu_rng_gauss(rng);
+        double im = scene->noise * eu_rng_gauss(rng);
+        for (unsigned n = 0; n < scene->targets; n++) {
+          const eu_dar_target_t *t = &scene->target[n];
+          if (t->r != r) continue;
+
+          /* the channel phase takes the unfolded bin, as the TDM phase grows with it */
+          double u     = eu_dar_target_u(scene, t, job);
+          double phase = 2.0 * M_PI * u * m / d + t->phase;
+          if (grid) {
+            eu_ang_target_t at = {r, u, t->az, t->el, 0.0, 0.0};
+            phase += channel_phase(grid, c, &at, u, d);
+          } else {
+            phase += 0.37 * c;
+          }
+          double amp = eu_dar_target_amp(scene, t, job);
+          re += amp * cos(phase);
+          im += amp * sin(phase);
+        }
+        uint32_t s = grid && c < grid->chan ? erred_sample(grid, c, re, im)
+                                            : (uint16_t)clip16(re) | ((uint32_t)(uint16_t)clip16(im) << 16);
+        uint64_t a = desc->cube_base + (uint64_t)c * desc->cube_chan_stride +
+                     (uint64_t)m * desc->cube_chirp_stride + 4ull * r;
+        eu_mem_wr32(mem, a, s);
+      }
+    }
+  }
+}
+
+void eu_dar_link(eu_desc_t *b, const eu_desc_t *a, unsigned folds, uint32_t ratio) {
+  b->desc_size      = EU_DESC_SIZE_LARGE;
+  b->dar_en         = 1;
+  b->dar_folds      = folds;
+  b->dar_ratio      = ratio;
+  b->dar_log2d      = a->log2d;
+  b->dar_pm_base    = a->pm_base;
+  b->dar_row_stride = a->pm_row_stride;
+}
+
+uint64_t eu_dar_area(uint64_t base, eu_dar_job_t job, unsigned area) {
+  return (base + ((uint64_t)job << 36) + ((uint64_t)area << 32)) & EU_MEM_ADDR_MASK;
+}
+
+static void dar_job_desc(eu_mem_t *mem, unsigned log2d, unsigned chan, unsigned r0,
+                         unsigned count, uint64_t base, eu_dar_job_t job, eu_desc_t *d) {
+  unsigned size = 1u << log2d;
+
+  memset(d, 0, sizeof(*d));
+  d->desc_size   = EU_DESC_SIZE_LARGE;
+  d->pass        = EU_PASS_BOTH;
+  d->peak_en     = job == EU_DAR_JOB_B;
+  d->combine     = EU_COMBINE_AND;
+  d->log2d       = log2d;
+  d->chan        = chan;
+  d->stage_scale = (1u << log2d) - 1u;
+  d->range_start = r0;
+  d->range_count = count;
+  d->rep_start   = r0;
+  d->rep_count   = count;
+  d->rec_limit   = 4096;
+  d->dcfar       = (eu_cfar_cfg_t){8, 2, 0, EU_MODE_CA, 0, 0, 0};
+  d->rcfar       = (eu_cfar_cfg_t){4, 1, 0, EU_MODE_CA, 0, 0, 0};
+
+  /* (1 + s)^-N = 10^-4 over N exponential cells */
+  eu_scale(pow(10.0, 4.0 / 16.0) - 1.0, &d->dcfar.m, &d->dcfar.e);
+  eu_scale(pow(10.0, 4.0 / 8.0) - 1.0, &d->rcfar.m, &d->rcfar.e);
+
+  d->cube_base         = eu_dar_area(base, job, EU_DAR_AREA_CUBE);
+  d->cube_chirp_stride = 4096;
+  d->cube_chan_stride  = 4096u * size;
+  d->dc_base           = eu_dar_area(base, job, EU_DAR_AREA_DC);
+  d->dc_range_stride   = 4u * size;
+  d->dc_chan_stride    = 4096u * size;
+  d->pm_base           = eu_dar_area(base, job, EU_DAR_AREA_PM);
+  d->pm_row_stride     = 4096;
+  d->rec_base          = eu_dar_area(base, job, EU_DAR_AREA_REC);
+  d->win_base          = eu_dar_area(base, job, EU_DAR_AREA_WIN);
+  d->snap_base         = eu_dar_area(base, job, EU_DAR_AREA_SNAP);
+  d->snap_stride       = 1024;
+  d->tbl_base          = eu_dar_area(base, job, EU_DAR_AREA_TBL);
+  eu_gen_window(mem, d->win_base, size, EU_WIN_RECT);
+}
+
+void eu_dar_descs(eu_mem_t *mem, const eu_dar_scene_t *scene, unsigned chan, unsigned r0,
+                  unsigned count, unsigned folds, uint64_t base, eu_desc_t *a, eu_desc_t *b) {
+  dar_job_desc(mem, scene->log2d_a, chan, r0, count, base, EU_DAR_JOB_A, a);
+  dar_job_desc(mem, scene->log2d_b, chan, r0, count, base, EU_DAR_JOB_B, b);
+  eu_dar_link(b, a, folds, scene->ratio);
+}

@@ -170,4 +170,91 @@ void eu_gen_ang_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, const 
                      unsigned r0, unsigned r1, const eu_ang_target_t *target, unsigned targets,
                      double noise);
 
+/* ---------------------------------------------------------------------------
+ * One scene in two chirp configurations (Doppler ambiguity resolution)
+ * --------------------------------------------------------------------------- */
+
+#define EU_DAR_SCENE_TARGETS 64
+
+typedef enum { EU_DAR_JOB_A = 0, EU_DAR_JOB_B = 1 } eu_dar_job_t;
+
+/* A target's velocity is its unfolded Doppler bin u in configuration B, so it sits
+ * at u·ρ/2^14 in A. Its SNR holds in both configurations, per channel in one
+ * Doppler bin of a bin-centred target after a rectangular window, so a
+ * configuration of D chirps gets the amplitude noise·sqrt(2·SNR/D). */
+typedef struct {
+  unsigned r;
+  double   u;
+  double   snr_db;
+  double   az;     /* azimuth bin of A_LOG2, used with a grid */
+  double   el;     /* elevation bin of E_LOG2 */
+  double   phase;
+} eu_dar_target_t;
+
+typedef struct {
+  unsigned        log2d_a;
+  unsigned        log2d_b;
+  uint32_t        ratio;   /* DAR_RATIO, so T_A/T_B = ρ·D_B/(2^14·D_A) */
+  double          noise;   /* I/Q standard deviation of a cube sample */
+  eu_dar_target_t target[EU_DAR_SCENE_TARGETS];
+  unsigned        targets;
+} eu_dar_scene_t;
+
+/* DAR_RATIO nearest to 2^14·(D_A·T_A)/(D_B·T_B) */
+uint32_t eu_dar_ratio(unsigned log2d_a, double t_a, unsigned log2d_b, double t_b);
+
+void eu_dar_scene_init(eu_dar_scene_t *scene, unsigned log2d_a, unsigned log2d_b, uint32_t ratio,
+                       double noise);
+void eu_dar_scene_target(eu_dar_scene_t *scene, unsigned r, double u, double snr_db, double az,
+                         double el);
+/* count targets at range bins of [r0, r1) at least spacing apart, with u uniform over
+ * the H = 2^folds folds of B, [-(H+1)·D_B/2 - 1/2, (H-1)·D_B/2 - 1/2), so that every
+ * nearest bin has a fold from -H/2 to H/2 - 1, and angles uniform over the given grid
+ * sizes (0 leaves them at 0) */
+void eu_dar_scene_random(eu_dar_scene_t *scene, eu_rng_t *rng, unsigned r0, unsigned r1,
+                         unsigned spacing, unsigned count, unsigned folds, double snr_db,
+                         unsigned a_log2, unsigned e_log2);
+
+/* Unfolded bin of a target in job A or B, and its nearest folded bin 0 to D-1 */
+double   eu_dar_target_u(const eu_dar_scene_t *scene, const eu_dar_target_t *target,
+                         eu_dar_job_t job);
+unsigned eu_dar_target_bin(const eu_dar_scene_t *scene, const eu_dar_target_t *target,
+                           eu_dar_job_t job);
+/* True fold n: the one that puts B's bin k nearest to the target, k_s + n·D_B ≈ u.
+ * With k = eu_dar_target_bin(.., EU_DAR_JOB_B) it is the target's own fold. */
+int      eu_dar_true_fold(const eu_dar_scene_t *scene, const eu_dar_target_t *target, unsigned k);
+/* Cube amplitude of a target in job A or B */
+double   eu_dar_target_amp(const eu_dar_scene_t *scene, const eu_dar_target_t *target,
+                           eu_dar_job_t job);
+
+/* Range-FFT cube of job A or B (desc->log2d must be that job's) for range bins [r0, r1):
+ * noise plus every target as a tone at its unfolded bin. With a grid, each channel also
+ * carries its grid phase for the target's azimuth and elevation, its calibration error
+ * and the TDM phase exp(2πi·u·t_c/(N_tx·D)) of the true velocity, which a 12-slot grid
+ * (eu_grid_init(grid, desc, 12)) gives F_c = 4096·t_c/12. Without one, channel c has
+ * the phase 0.37·c. */
+void eu_gen_dar_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc,
+                     const eu_dar_scene_t *scene, eu_dar_job_t job, const eu_grid_t *grid,
+                     unsigned r0, unsigned r1);
+
+/* Point job B's DAR words at job A's power map */
+void eu_dar_link(eu_desc_t *b, const eu_desc_t *a, unsigned folds, uint32_t ratio);
+
+/* Jobs A and B of a scene over range bins [r0, r0 + count), both passes, 256-byte
+ * descriptors, B linked to A with H = 2^folds. Every FFT stage halves, with a
+ * rectangular window written to memory. Doppler CFAR is CA with P = 8, G = 2 and range
+ * CFAR CA with P = 4, G = 1, both near Pfa = 10^-4 for exponential cells, combined with
+ * AND. B confirms peaks, A does not. Buffers lie apart from base: A's from base, B's from
+ * base + 2^36, each a multiple of 2^32 apart (EU_DAR_AREA_*). */
+#define EU_DAR_AREA_CUBE 0u
+#define EU_DAR_AREA_DC   1u
+#define EU_DAR_AREA_PM   2u
+#define EU_DAR_AREA_REC  3u
+#define EU_DAR_AREA_WIN  4u
+#define EU_DAR_AREA_SNAP 5u
+#define EU_DAR_AREA_TBL  6u
+uint64_t eu_dar_area(uint64_t base, eu_dar_job_t job, unsigned area);
+void     eu_dar_descs(eu_mem_t *mem, const eu_dar_scene_t *scene, unsigned chan, unsigned r0,
+                      unsigned count, unsigned folds, uint64_t base, eu_desc_t *a, eu_desc_t *b);
+
 #endif

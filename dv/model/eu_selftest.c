@@ -2223,6 +2223,134 @@ static void test_dar_angle(void) {
   CHECK(bad == 0, "fold 0 changes %u rotations", bad);
 }
 
+/* Jobs A and B of one scene, each written as a 256-byte descriptor and run by the model */
+static void dar_pair_run(eu_mem_t *mem, const eu_desc_t *a, const eu_desc_t *b,
+                         eu_job_res_t *res_a, eu_job_res_t *res_b) {
+  uint32_t w[EU_DESC_WORDS_LARGE];
+  eu_desc_encode(a, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1000 + 4 * i, w[i]);
+  eu_desc_encode(b, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1100 + 4 * i, w[i]);
+  eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, res_a, NULL, NULL);
+  eu_model_job_size(mem, 0x1100, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, res_b, NULL, NULL);
+}
+
+/* The strongest record of B within one bin of a target, or -1 */
+static long dar_target_record(const eu_mem_t *mem, const eu_desc_t *b, uint32_t records,
+                              const eu_dar_scene_t *scene, const eu_dar_target_t *t) {
+  unsigned size = 1u << b->log2d, bin = eu_dar_target_bin(scene, t, EU_DAR_JOB_B);
+  unsigned bytes = b->ang_en ? 32 : 16;
+  long     best  = -1;
+  uint32_t top   = 0;
+  for (uint32_t i = 0; i < records; i++) {
+    uint32_t w0 = eu_mem_rd32(mem, b->rec_base + (uint64_t)bytes * i);
+    unsigned k  = EU_REC_DOPPLER(w0);
+    unsigned dk = (k + size - bin) % size;
+    if (EU_REC_RANGE(w0) != t->r || (dk > 1 && dk < size - 1)) continue;
+    uint32_t power = eu_mem_rd32(mem, b->rec_base + (uint64_t)bytes * i + 4);
+    if (best < 0 || power > top) {
+      best = (long)i;
+      top  = power;
+    }
+  }
+  return best;
+}
+
+static void test_dar_scene(void) {
+  eu_dar_scene_t scene;
+
+  /* ratio, folds and bins of the generator */
+  CHECK(eu_dar_ratio(7, 1.125, 7, 1.0) == 18432 && eu_dar_ratio(9, 1.0, 7, 1.0) == 65536 &&
+            eu_dar_ratio(8, 9.0, 6, 8.0) == 73728,
+        "DAR_RATIO of the generator");
+  eu_dar_scene_init(&scene, 6, 5, 36864, 500.0);
+  eu_dar_scene_target(&scene, 10, 63.7, 20.0, 0, 0);
+  eu_dar_scene_target(&scene, 10, -80.2, 20.0, 0, 0);
+  CHECK(eu_dar_target_bin(&scene, &scene.target[0], EU_DAR_JOB_B) == 0 &&
+            eu_dar_true_fold(&scene, &scene.target[0], 0) == 2 &&
+            eu_dar_true_fold(&scene, &scene.target[0], 31) == 2 &&
+            eu_dar_target_bin(&scene, &scene.target[0], EU_DAR_JOB_A) == 15 &&
+            eu_dar_target_bin(&scene, &scene.target[1], EU_DAR_JOB_B) == 16 &&
+            eu_dar_true_fold(&scene, &scene.target[1], 16) == -2,
+        "DAR scene bins and folds");
+
+  eu_rng_t rng;
+  eu_rng_seed(&rng, 71);
+  int lo = 0, hi = 0, outside = 0;
+  eu_dar_scene_init(&scene, 7, 7, 18432, 500.0);
+  for (unsigned n = 0; n < 20; n++) {
+    scene.targets = 0;
+    eu_dar_scene_random(&scene, &rng, 0, 1024, 16, 64, 3, 20.0, 0, 0);
+    for (unsigned i = 0; i < scene.targets; i++) {
+      const eu_dar_target_t *t = &scene.target[i];
+      int fold = eu_dar_true_fold(&scene, t, eu_dar_target_bin(&scene, t, EU_DAR_JOB_B));
+      lo |= fold == -4;
+      hi |= fold == 3;
+      outside += fold < -4 || fold > 3 || t->r % 16 != 0 || (i > 0 && t->r == scene.target[0].r);
+    }
+  }
+  CHECK(lo && hi && !outside && scene.targets == 64, "random DAR scene: %d targets outside", outside);
+
+  /* two jobs of one scene: D_A = 64, D_B = 32, T_A/T_B = 9/8 puts hypotheses 8 bins apart */
+  for (unsigned ang = 0; ang < 2; ang++) {
+    eu_mem_t    *mem = eu_mem_new(EU_FILL_PATTERN);
+    eu_desc_t    a, b;
+    eu_grid_t    g;
+    eu_job_res_t res_a, res_b;
+    static const double u[4] = {-141.0, 45.3, 102.0, -7.6};
+    eu_dar_scene_init(&scene, 6, 5, eu_dar_ratio(6, 9.0, 5, 8.0), 400.0);
+    for (unsigned n = 0; n < 4; n++)
+      eu_dar_scene_target(&scene, 110 + 12 * n, u[n], 22.0, ang ? 20.0 + 9 * n : 0, 0);
+    eu_dar_descs(mem, &scene, ang ? 48 : 4, 100, 48, 3, 0x1000000000ull, &a, &b);
+    CHECK(b.dar_en && b.dar_pm_base == a.pm_base && b.dar_log2d == 6 && b.dar_ratio == 36864 &&
+              eu_desc_validate(&a) == 0 && eu_desc_validate(&b) == 0,
+          "DAR descriptors: rules %u and %u", eu_desc_validate(&a), eu_desc_validate(&b));
+    if (ang) {
+      b.ang_en = 1;
+      b.rows   = 1;
+      b.a_log2 = 6;
+      b.e_log2 = 0;
+      b.az_scale = 0x3F;
+      eu_grid_init(&g, &b, 12);
+      eu_grid_table(mem, &g, b.tbl_base);
+    }
+    eu_gen_dar_cube(mem, &rng, &a, &scene, EU_DAR_JOB_A, ang ? &g : NULL, 100, 148);
+    eu_gen_dar_cube(mem, &rng, &b, &scene, EU_DAR_JOB_B, ang ? &g : NULL, 100, 148);
+    dar_pair_run(mem, &a, &b, &res_a, &res_b);
+    CHECK(res_a.rule == 0 && res_b.rule == 0 && res_b.records >= 4 && res_b.records < 12,
+          "DAR pair: rules %u %u, %u records of B", res_a.rule, res_b.rule, res_b.records);
+
+    unsigned right = 0, az_right = 0, az_unfolded = 0;
+    for (unsigned n = 0; n < 4; n++) {
+      const eu_dar_target_t *t = &scene.target[n];
+      long i = dar_target_record(mem, &b, res_b.records, &scene, t);
+      if (i < 0) continue;
+      uint64_t at = b.rec_base + (uint64_t)(ang ? 32 : 16) * (uint64_t)i;
+      uint32_t w0 = eu_mem_rd32(mem, at);
+      unsigned k  = EU_REC_DOPPLER(w0);
+      right += (w0 & EU_REC_DAR_HIT) && EU_REC_DAR_FOLD(w0) == eu_dar_true_fold(&scene, t, k);
+      if (ang) {
+        /* the fold moves the peak back to the true azimuth */
+        uint32_t     table[96], x[48];
+        eu_ang_res_t fold0;
+        uint64_t     sat = 0;
+        eu_grid_words(&g, table);
+        for (unsigned c = 0; c < 48; c++)
+          x[c] = eu_mem_rd32(mem, b.dc_base + c * b.dc_chan_stride + t->r * b.dc_range_stride + 4 * k);
+        eu_ang_record_fold(&b, table, x, k, 0, &fold0, &sat);
+        az_right += EU_REC_AZ_BIN(eu_mem_rd32(mem, at + 16)) == (unsigned)lround(t->az);
+        az_unfolded += fold0.az_bin == (unsigned)lround(t->az);
+      }
+    }
+    CHECK(right == 4, "DAR pair%s: %u of 4 targets given their true fold", ang ? " with angles" : "",
+          right);
+    if (ang)
+      CHECK(az_right == 4 && az_unfolded < 4, "DAR angles: %u of 4 at the true azimuth, %u without the fold",
+            az_right, az_unfolded);
+    eu_mem_free(mem);
+  }
+}
+
 int main(int argc, char **argv) {
   (void)argc;
   (void)argv;
@@ -2250,6 +2378,7 @@ int main(int argc, char **argv) {
   test_dar_desc();
   test_dar_job();
   test_dar_angle();
+  test_dar_scene();
   test_cases();
   test_cm_stall_ports();
   printf("model self-test: %d checks, %d failures\n", checks, failures);
