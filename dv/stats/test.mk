@@ -12,7 +12,7 @@ STATS_BUILD = mkdir -p $(STATS_DIR) && gcc $(STATS_CFLAGS) -o $(STATS_DIR)/$(STA
   dv/stats/$(STATS_PROG).c $(STATS_LIBSRC) -lm
 STATS_TEST  = scripts/run_test.sh $@ sh -c '$(STATS_BUILD) && $(STATS_RUN)'
 
-TESTS += stats_fft stats_ang stats_alpha stats_compare stats_scale stats_cm_alpha
+TESTS += stats_fft stats_ang stats_alpha stats_compare stats_scale stats_cm_alpha stats_dar
 
 stats_fft: STATS_PROG = stats_fft
 stats_fft: STATS_RUN  = $(STATS_DIR)/stats_fft $(STATS_DIR)/fft_cases.txt && \
@@ -49,6 +49,13 @@ stats_scale:
 stats_cm_alpha: STATS_PROG = stats_cm_alpha
 stats_cm_alpha: STATS_RUN  = $(STATS_DIR)/stats_cm_alpha
 stats_cm_alpha:
+	@$(STATS_TEST)
+
+# Share of detected targets given their true fold, over scenes generated in two
+# chirp configurations, which fails below the requirement's 90%
+stats_dar: STATS_PROG = stats_dar
+stats_dar: STATS_RUN  = $(STATS_DIR)/stats_dar
+stats_dar:
 	@$(STATS_TEST)
 
 # =============================================================================
