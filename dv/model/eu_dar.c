@@ -4,6 +4,8 @@
 
 #include "eu_dar.h"
 
+#include <stddef.h>
+
 /* ===========================================================================
  * Hypotheses
  * =========================================================================== */
@@ -30,8 +32,9 @@ unsigned eu_dar_centre(const eu_dar_cfg *cfg, unsigned k, int fold) {
   int64_t product = (int64_t)eu_dar_velocity(cfg->fft_log2, k, fold) * (int64_t)cfg->ratio;
 
   /* Floor division, so halves round up for negative products too */
-  int64_t sum     = product + (INT64_C(1) << 13);
-  int64_t rounded = sum >= 0 ? sum / (INT64_C(1) << 14) : -((-sum + (INT64_C(1) << 14) - 1) / (INT64_C(1) << 14));
+  int64_t unit    = INT64_C(1) << 14;
+  int64_t sum     = product + unit / 2;
+  int64_t rounded = sum >= 0 ? sum / unit : -((-sum + unit - 1) / unit);
 
   return (unsigned)((uint64_t)rounded & ((UINT64_C(1) << cfg->log2d) - 1u));
 }
@@ -88,8 +91,15 @@ unsigned eu_dar_cmds(const eu_dar_cfg *cfg, unsigned k, unsigned r, eu_dar_cmd *
 void eu_dar_resolve(const eu_dar_cfg *cfg, unsigned k, unsigned r,
                     uint32_t (*rd32)(void *ctx, uint64_t addr), void *ctx, eu_dar_res *res) {
   uint64_t addr[EU_DAR_MAX_CELLS];
-  int      fold[EU_DAR_MAX_CELLS];
-  unsigned cells  = eu_dar_cells(cfg, k, r, addr, fold);
+  uint32_t word[EU_DAR_MAX_CELLS];
+  unsigned cells = eu_dar_cells(cfg, k, r, addr, NULL);
+
+  for (unsigned c = 0; c < cells; c++) word[c] = rd32(ctx, addr[c]);
+  eu_dar_score(cells / 3 ? cfg->folds : 0, word, res);
+}
+
+void eu_dar_score(unsigned folds, const uint32_t *word, eu_dar_res *res) {
+  unsigned cells  = folds >= 1 && folds <= 4 ? 3u << folds : 0;
   int      scored = 0;
   int      best   = 0;
   uint32_t top    = 0;
@@ -98,9 +108,8 @@ void eu_dar_resolve(const eu_dar_cfg *cfg, unsigned k, unsigned r,
     int      hit   = 0;
     uint32_t score = 0;
     for (unsigned c = 0; c < 3; c++) {
-      uint32_t word = rd32(ctx, addr[h + c]);
-      if (!(word >> 31)) continue;
-      uint32_t power = word & 0x7fffffffu;
+      if (!(word[h + c] >> 31)) continue;
+      uint32_t power = word[h + c] & 0x7fffffffu;
       if (!hit || power > score) score = power;
       hit = 1;
     }
@@ -108,7 +117,7 @@ void eu_dar_resolve(const eu_dar_cfg *cfg, unsigned k, unsigned r,
 
     /* Strictly greater wins, so ties keep the hypothesis visited first */
     if (!scored || score > top) {
-      best = fold[h];
+      best = eu_dar_fold_at(folds, h / 3);
       top  = score;
     }
     scored++;
@@ -123,3 +132,23 @@ uint32_t eu_dar_word0(const eu_dar_res *res) {
   return ((uint32_t)res->fold & 0xfu) << 10 | (uint32_t)(res->hit != 0) << 14 |
          (uint32_t)(res->multi != 0) << 15;
 }
+
+/* ===========================================================================
+ * Flat forms for DPI-C
+ * =========================================================================== */
+
+uint64_t eu_dar_flat_cell(uint32_t folds, uint32_t log2d, uint32_t fft_log2, uint32_t ratio,
+                          uint64_t pm_base, uint32_t row_stride, uint32_t k, uint32_t r,
+                          uint32_t index) {
+  eu_dar_cfg cfg = {folds, log2d, fft_log2, ratio, pm_base, row_stride};
+  uint64_t   addr[EU_DAR_MAX_CELLS];
+  unsigned   cells = eu_dar_cells(&cfg, k, r, addr, NULL);
+  return index < cells ? addr[index] : 0;
+}
+
+uint32_t eu_dar_flat_word0(uint32_t folds, const uint32_t *word) {
+  eu_dar_res res;
+  eu_dar_score(folds, word, &res);
+  return eu_dar_word0(&res);
+}
+

@@ -57,10 +57,27 @@ unsigned eu_dar_cmds(const eu_dar_cfg *cfg, unsigned k, unsigned r, eu_dar_cmd *
 void eu_dar_resolve(const eu_dar_cfg *cfg, unsigned k, unsigned r,
                     uint32_t (*rd32)(void *ctx, uint64_t addr), void *ctx, eu_dar_res *res);
 
+/* Result from the 3·H cell words in issue order */
+void eu_dar_score(unsigned folds, const uint32_t *word, eu_dar_res *res);
+
 /* Record word 0 bits 13:10, 14 and 15 */
 uint32_t eu_dar_word0(const eu_dar_res *res);
 
 /* Doppler frequency v = k_s + n·D_B of the angle rotation */
 int eu_dar_velocity(unsigned fft_log2, unsigned k, int fold);
+
+/* Flat forms that DPI-C can import under their own names:
+ *   import "DPI-C" function longint unsigned eu_dar_flat_cell(int unsigned folds,
+ *     int unsigned log2d, int unsigned fft_log2, int unsigned ratio,
+ *     longint unsigned pm_base, int unsigned row_stride, int unsigned k,
+ *     int unsigned r, int unsigned index);
+ *   import "DPI-C" function int unsigned eu_dar_flat_word0(int unsigned folds,
+ *     input int unsigned word[48]);
+ * eu_dar_flat_cell gives the address of cell index in issue order (0 past 3·H), and
+ * eu_dar_flat_word0 the result bits of record word 0 from the cell words in issue order. */
+uint64_t eu_dar_flat_cell(uint32_t folds, uint32_t log2d, uint32_t fft_log2, uint32_t ratio,
+                          uint64_t pm_base, uint32_t row_stride, uint32_t k, uint32_t r,
+                          uint32_t index);
+uint32_t eu_dar_flat_word0(uint32_t folds, const uint32_t *word);
 
 #endif

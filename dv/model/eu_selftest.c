@@ -1926,6 +1926,17 @@ static void test_dar_random(void) {
     }
 
     eu_dar_res res = dar_run(&cfg, k, r, &map);
+
+    /* the flat forms read the same cells and give the same bits */
+    uint32_t words[EU_DAR_MAX_CELLS];
+    for (unsigned c = 0; c < 3u * (unsigned)h; c++)
+      words[c] = dar_read(&map, eu_dar_flat_cell(cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio,
+                                                 cfg.pm_base, cfg.row_stride, k, r, c));
+    if ((eu_dar_flat_word0(cfg.folds, words) != eu_dar_word0(&res) ||
+         eu_dar_flat_cell(cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio, cfg.pm_base,
+                          cfg.row_stride, k, r, 3u * (unsigned)h) != 0) &&
+        bad++ == 0)
+      CHECK(0, "dar trial %u: flat forms differ", trial);
     if ((res.hit != (scored > 0) || res.multi != (scored > 1) || res.fold != best) && bad++ == 0)
       CHECK(0, "dar trial %u: folds %u log2d %u fft_log2 %u rho %u k %u gives %d %d %d, expected %d %d %d",
             trial, cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio, k, res.fold, res.hit, res.multi,
