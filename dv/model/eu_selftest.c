@@ -1937,6 +1937,30 @@ static void test_dar_random(void) {
                           cfg.row_stride, k, r, 3u * (unsigned)h) != 0) &&
         bad++ == 0)
       CHECK(0, "dar trial %u: flat forms differ", trial);
+    /* commands expand to the cells, split only where the bins wrap */
+    eu_dar_cmd cmd[2 * EU_DAR_MAX_FOLDS];
+    uint64_t   cells[EU_DAR_MAX_CELLS];
+    unsigned   commands = eu_dar_cmds(&cfg, k, r, cmd), at = 0, split = 0, wraps = 0;
+    unsigned   size = 1u << cfg.log2d;
+    eu_dar_cells(&cfg, k, r, cells, NULL);
+    for (int n = -h / 2; n < h / 2; n++) wraps += dar_centre_ref(&cfg, k, n) % (size - 1) == 0;
+    for (unsigned c = 0; c < commands; c++) {
+      unsigned first = 0;
+      for (unsigned e = 0; e < cmd[c].cells; e++, at++) {
+        if (at >= 3u * (unsigned)h) {
+          split++;
+          break;
+        }
+        int      n   = eu_dar_fold_at(cfg.folds, at / 3);
+        unsigned bin = (dar_centre_ref(&cfg, k, n) + size + at % 3 - 1) % size;
+        if (e == 0) first = bin;
+        split += cells[at] != ((cmd[c].addr + (uint64_t)e * cfg.row_stride) & EU_DAR_ADDR_MASK) ||
+                 bin != first + e || cmd[c].fold != n;
+      }
+      split += cmd[c].last != (c + 1 == commands);
+    }
+    if ((split || at != 3u * (unsigned)h || commands != (unsigned)h + wraps) && bad++ == 0)
+      CHECK(0, "dar trial %u: commands do not match the cells", trial);
     if ((res.hit != (scored > 0) || res.multi != (scored > 1) || res.fold != best) && bad++ == 0)
       CHECK(0, "dar trial %u: folds %u log2d %u fft_log2 %u rho %u k %u gives %d %d %d, expected %d %d %d",
             trial, cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio, k, res.fold, res.hit, res.multi,
@@ -2190,6 +2214,22 @@ static void test_dar_job(void) {
     for (size_t p = 0; p < np; p++)
       diff += memcmp(eu_mem_page(mem, pages[p]), eu_mem_page(fix, pages[p]), EU_MEM_PAGE_BYTES) != 0;
     CHECK(diff == 0 && eu_mem_page_count(fix) == np, "DAR job changes %zu other pages", diff);
+
+    /* past the record limit no cell is read */
+    uint32_t dar_reads = 0, high_index = 0;
+    for (unsigned i = 0; i < tr.count; i++) dar_reads += tr.tag[i] == EU_ACC_DAR;
+    d.rec_limit = 3;
+    eu_desc_encode(&d, w);
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1000 + 4 * i, w[i]);
+    memset(&tr, 0, sizeof(tr));
+    eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res_off, dar_trace, &tr);
+    unsigned limited = 0;
+    for (unsigned i = 0; i < tr.count; i++) {
+      limited += tr.tag[i] == EU_ACC_DAR;
+      high_index |= tr.tag[i] == EU_ACC_DAR && tr.index[i] >= 3;
+    }
+    CHECK(dar_reads == 12 * res.records && limited == 36 && !high_index && res_off.overflow,
+          "DAR reads %u for %u records, %u with a limit of 3", dar_reads, res.records, limited);
 
     /* DAR_EN in a 128-byte ring: rule 23, no data access */
     memset(&tr, 0, sizeof(tr));
