@@ -532,8 +532,8 @@ void eu_gen_dar_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc,
           re += amp * cos(phase);
           im += amp * sin(phase);
         }
-        uint32_t s = grid && c < grid->chan ? erred_sample(grid, c, re, im)
-                                            : (uint16_t)clip16(re) | ((uint32_t)(uint16_t)clip16(im) << 16);
+        uint32_t s = (uint16_t)clip16(re) | ((uint32_t)(uint16_t)clip16(im) << 16);
+        if (grid && c < grid->chan) s = erred_sample(grid, c, re, im);
         uint64_t a = desc->cube_base + (uint64_t)c * desc->cube_chan_stride +
                      (uint64_t)m * desc->cube_chirp_stride + 4ull * r;
         eu_mem_wr32(mem, a, s);

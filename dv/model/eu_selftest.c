@@ -1689,7 +1689,8 @@ static uint32_t dar_read(void *ctx, uint64_t addr) {
   return 0;
 }
 
-static void dar_put(dar_map_t *map, const eu_dar_cfg *cfg, unsigned bin, unsigned r, uint32_t word) {
+static void dar_put(dar_map_t *map, const eu_dar_cfg *cfg, unsigned bin, unsigned r,
+                    uint32_t word) {
   uint64_t addr = eu_dar_cell_addr(cfg, bin, r);
   for (unsigned i = 0; i < map->count; i++) {
     if (map->addr[i] == addr) {
@@ -1866,7 +1867,8 @@ static void test_dar_resolve(void) {
   /* H = 16, D_A = 512, D_B = 32, best at n = -8 */
   cfg = dar_cfg(4, 9, 5, 16384);
   memset(&map, 0, sizeof(map));
-  for (int n = -8; n < 8; n++) dar_put(&map, &cfg, (unsigned)(10 + 32 * n + 512) % 512, 2, 0x80000000u | (unsigned)(n + 100));
+  for (int n = -8; n < 8; n++)
+    dar_put(&map, &cfg, (unsigned)(10 + 32 * n + 512) % 512, 2, 0x80000000u | (unsigned)(n + 100));
   dar_put(&map, &cfg, (unsigned)(10 - 256 + 512 + 1) % 512, 2, 0x80001000u);
   res = dar_run(&cfg, 10, 2, &map);
   CHECK(res.hit && res.multi && res.fold == -8, "dar H = 16 best at -8 gives %d", res.fold);
@@ -1911,7 +1913,8 @@ static void test_dar_random(void) {
       uint32_t score = 0;
       for (int c = -1; c <= 1; c++) {
         unsigned bin  = (a + (1u << cfg.log2d) + (unsigned)c) % (1u << cfg.log2d);
-        uint32_t word = dar_read(&map, (cfg.pm_base + (uint64_t)bin * cfg.row_stride + 4u * r) % (UINT64_C(1) << 40));
+        uint64_t addr = cfg.pm_base + (uint64_t)bin * cfg.row_stride + 4u * r;
+        uint32_t word = dar_read(&map, addr % (UINT64_C(1) << 40));
         if (word >> 31 && (!hit || (word & 0x7fffffffu) > score)) score = word & 0x7fffffffu;
         hit |= (int)(word >> 31);
       }
@@ -1962,7 +1965,8 @@ static void test_dar_random(void) {
     if ((split || at != 3u * (unsigned)h || commands != (unsigned)h + wraps) && bad++ == 0)
       CHECK(0, "dar trial %u: commands do not match the cells", trial);
     if ((res.hit != (scored > 0) || res.multi != (scored > 1) || res.fold != best) && bad++ == 0)
-      CHECK(0, "dar trial %u: folds %u log2d %u fft_log2 %u rho %u k %u gives %d %d %d, expected %d %d %d",
+      CHECK(0, "dar trial %u: folds %u log2d %u fft_log2 %u rho %u k %u gives %d %d %d, "
+            "expected %d %d %d",
             trial, cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio, k, res.fold, res.hit, res.multi,
             best, scored > 0, scored > 1);
   }
@@ -2212,7 +2216,8 @@ static void test_dar_job(void) {
     uint64_t pages[4096];
     size_t   np = eu_mem_pages(mem, pages, 4096), diff = 0;
     for (size_t p = 0; p < np; p++)
-      diff += memcmp(eu_mem_page(mem, pages[p]), eu_mem_page(fix, pages[p]), EU_MEM_PAGE_BYTES) != 0;
+      diff += memcmp(eu_mem_page(mem, pages[p]), eu_mem_page(fix, pages[p]), EU_MEM_PAGE_BYTES) !=
+              0;
     CHECK(diff == 0 && eu_mem_page_count(fix) == np, "DAR job changes %zu other pages", diff);
 
     /* past the record limit no cell is read */
@@ -2234,8 +2239,8 @@ static void test_dar_job(void) {
     /* DAR_EN in a 128-byte ring: rule 23, no data access */
     memset(&tr, 0, sizeof(tr));
     eu_model_job(mem, 0x1000, EU_PASS_BOTH, &res, dar_trace, &tr);
-    CHECK(res.rule == (ang ? 14u : 23u) && tr.count == 6, "DAR_EN in a 128-byte ring: rule %u, %u accesses",
-          res.rule, tr.count);
+    CHECK(res.rule == (ang ? 14u : 23u) && tr.count == 6,
+          "DAR_EN in a 128-byte ring: rule %u, %u accesses", res.rule, tr.count);
     eu_mem_free(fix);
     eu_mem_free(off);
     eu_mem_free(mem);
@@ -2250,13 +2255,15 @@ static void test_dar_angle(void) {
 
   eu_twiddle(138, &c, &s);
   uint32_t y = eu_ang_input_v(one, minus, EU_TBL_POS(0, 0, 1, 1024), 138, 7, &sat);
-  CHECK(y == pack16(eu_rhe(-32767ll * c, 14), eu_rhe(-32767ll * s, 14)), "rotation at v = 138: %08x", y);
+  CHECK(y == pack16(eu_rhe(-32767ll * c, 14), eu_rhe(-32767ll * s, 14)),
+        "rotation at v = 138: %08x", y);
   CHECK(eu_dar_velocity(7, 10, 1) == 138 && eu_dar_velocity(7, 118, -1) == -138, "v of k and n");
 
   /* v = -4352, F = 4095, L = 9: rhe(-17821440, 12) = -4351, 257 mod 512, the negated T[1] */
   eu_twiddle(1, &c, &s);
   y = eu_ang_input_v(one, minus, EU_TBL_POS(0, 0, 1, 4095), -4352, 9, &sat);
-  CHECK(y == pack16(eu_rhe(32767ll * c, 14), eu_rhe(32767ll * s, 14)), "rotation at v = -4352: %08x", y);
+  CHECK(y == pack16(eu_rhe(32767ll * c, 14), eu_rhe(32767ll * s, 14)),
+        "rotation at v = -4352: %08x", y);
 
   /* fold 0 is the release 1.2 rotation */
   eu_rng_t rng;
@@ -2340,7 +2347,8 @@ static void test_dar_scene(void) {
       outside += fold < -4 || fold > 3 || t->r % 16 != 0 || (i > 0 && t->r == scene.target[0].r);
     }
   }
-  CHECK(lo && hi && !outside && scene.targets == 64, "random DAR scene: %d targets outside", outside);
+  CHECK(lo && hi && !outside && scene.targets == 64, "random DAR scene: %d targets outside",
+        outside);
 
   /* two jobs of one scene: D_A = 64, D_B = 32, T_A/T_B = 9/8 puts hypotheses 8 bins apart */
   for (unsigned ang = 0; ang < 2; ang++) {
@@ -2387,17 +2395,18 @@ static void test_dar_scene(void) {
         uint64_t     sat = 0;
         eu_grid_words(&g, table);
         for (unsigned c = 0; c < 48; c++)
-          x[c] = eu_mem_rd32(mem, b.dc_base + c * b.dc_chan_stride + t->r * b.dc_range_stride + 4 * k);
+          x[c] = eu_mem_rd32(mem, b.dc_base + c * b.dc_chan_stride + t->r * b.dc_range_stride +
+                                      4 * k);
         eu_ang_record_fold(&b, table, x, k, 0, &fold0, &sat);
         az_right += EU_REC_AZ_BIN(eu_mem_rd32(mem, at + 16)) == (unsigned)lround(t->az);
         az_unfolded += fold0.az_bin == (unsigned)lround(t->az);
       }
     }
-    CHECK(right == 4, "DAR pair%s: %u of 4 targets given their true fold", ang ? " with angles" : "",
-          right);
+    CHECK(right == 4, "DAR pair%s: %u of 4 targets given their true fold",
+          ang ? " with angles" : "", right);
     if (ang)
-      CHECK(az_right == 4 && az_unfolded < 4, "DAR angles: %u of 4 at the true azimuth, %u without the fold",
-            az_right, az_unfolded);
+      CHECK(az_right == 4 && az_unfolded < 4,
+            "DAR angles: %u of 4 at the true azimuth, %u without the fold", az_right, az_unfolded);
     eu_mem_free(mem);
   }
 }

@@ -84,8 +84,10 @@ int main(void) {
       printf("%u scenes of %u targets, SNR %.0f dB per channel and bin in both jobs, C = %u\n",
              SCENES, TARGETS, SNR_DB, CHANNELS);
     }
-    eu_gen_dar_cube(mem, &rng, &a, &scene, EU_DAR_JOB_A, NULL, RANGE_START, RANGE_START + RANGE_BINS);
-    eu_gen_dar_cube(mem, &rng, &b, &scene, EU_DAR_JOB_B, NULL, RANGE_START, RANGE_START + RANGE_BINS);
+    eu_gen_dar_cube(mem, &rng, &a, &scene, EU_DAR_JOB_A, NULL, RANGE_START,
+                    RANGE_START + RANGE_BINS);
+    eu_gen_dar_cube(mem, &rng, &b, &scene, EU_DAR_JOB_B, NULL, RANGE_START,
+                    RANGE_START + RANGE_BINS);
     write_desc(mem, DESC_A, &a);
     write_desc(mem, DESC_B, &b);
     eu_model_job_size(mem, DESC_A, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res_a, NULL, NULL);
