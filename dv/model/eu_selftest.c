@@ -1689,7 +1689,8 @@ static uint32_t dar_read(void *ctx, uint64_t addr) {
   return 0;
 }
 
-static void dar_put(dar_map_t *map, const eu_dar_cfg *cfg, unsigned bin, unsigned r, uint32_t word) {
+static void dar_put(dar_map_t *map, const eu_dar_cfg *cfg, unsigned bin, unsigned r,
+                    uint32_t word) {
   uint64_t addr = eu_dar_cell_addr(cfg, bin, r);
   for (unsigned i = 0; i < map->count; i++) {
     if (map->addr[i] == addr) {
@@ -1866,7 +1867,8 @@ static void test_dar_resolve(void) {
   /* H = 16, D_A = 512, D_B = 32, best at n = -8 */
   cfg = dar_cfg(4, 9, 5, 16384);
   memset(&map, 0, sizeof(map));
-  for (int n = -8; n < 8; n++) dar_put(&map, &cfg, (unsigned)(10 + 32 * n + 512) % 512, 2, 0x80000000u | (unsigned)(n + 100));
+  for (int n = -8; n < 8; n++)
+    dar_put(&map, &cfg, (unsigned)(10 + 32 * n + 512) % 512, 2, 0x80000000u | (unsigned)(n + 100));
   dar_put(&map, &cfg, (unsigned)(10 - 256 + 512 + 1) % 512, 2, 0x80001000u);
   res = dar_run(&cfg, 10, 2, &map);
   CHECK(res.hit && res.multi && res.fold == -8, "dar H = 16 best at -8 gives %d", res.fold);
@@ -1911,7 +1913,8 @@ static void test_dar_random(void) {
       uint32_t score = 0;
       for (int c = -1; c <= 1; c++) {
         unsigned bin  = (a + (1u << cfg.log2d) + (unsigned)c) % (1u << cfg.log2d);
-        uint32_t word = dar_read(&map, (cfg.pm_base + (uint64_t)bin * cfg.row_stride + 4u * r) % (UINT64_C(1) << 40));
+        uint64_t addr = cfg.pm_base + (uint64_t)bin * cfg.row_stride + 4u * r;
+        uint32_t word = dar_read(&map, addr % (UINT64_C(1) << 40));
         if (word >> 31 && (!hit || (word & 0x7fffffffu) > score)) score = word & 0x7fffffffu;
         hit |= (int)(word >> 31);
       }
@@ -1926,8 +1929,44 @@ static void test_dar_random(void) {
     }
 
     eu_dar_res res = dar_run(&cfg, k, r, &map);
+
+    /* the flat forms read the same cells and give the same bits */
+    uint32_t words[EU_DAR_MAX_CELLS];
+    for (unsigned c = 0; c < 3u * (unsigned)h; c++)
+      words[c] = dar_read(&map, eu_dar_flat_cell(cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio,
+                                                 cfg.pm_base, cfg.row_stride, k, r, c));
+    if ((eu_dar_flat_word0(cfg.folds, words) != eu_dar_word0(&res) ||
+         eu_dar_flat_cell(cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio, cfg.pm_base,
+                          cfg.row_stride, k, r, 3u * (unsigned)h) != 0) &&
+        bad++ == 0)
+      CHECK(0, "dar trial %u: flat forms differ", trial);
+    /* commands expand to the cells, split only where the bins wrap */
+    eu_dar_cmd cmd[2 * EU_DAR_MAX_FOLDS];
+    uint64_t   cells[EU_DAR_MAX_CELLS];
+    unsigned   commands = eu_dar_cmds(&cfg, k, r, cmd), at = 0, split = 0, wraps = 0;
+    unsigned   size = 1u << cfg.log2d;
+    eu_dar_cells(&cfg, k, r, cells, NULL);
+    for (int n = -h / 2; n < h / 2; n++) wraps += dar_centre_ref(&cfg, k, n) % (size - 1) == 0;
+    for (unsigned c = 0; c < commands; c++) {
+      unsigned first = 0;
+      for (unsigned e = 0; e < cmd[c].cells; e++, at++) {
+        if (at >= 3u * (unsigned)h) {
+          split++;
+          break;
+        }
+        int      n   = eu_dar_fold_at(cfg.folds, at / 3);
+        unsigned bin = (dar_centre_ref(&cfg, k, n) + size + at % 3 - 1) % size;
+        if (e == 0) first = bin;
+        split += cells[at] != ((cmd[c].addr + (uint64_t)e * cfg.row_stride) & EU_DAR_ADDR_MASK) ||
+                 bin != first + e || cmd[c].fold != n;
+      }
+      split += cmd[c].last != (c + 1 == commands);
+    }
+    if ((split || at != 3u * (unsigned)h || commands != (unsigned)h + wraps) && bad++ == 0)
+      CHECK(0, "dar trial %u: commands do not match the cells", trial);
     if ((res.hit != (scored > 0) || res.multi != (scored > 1) || res.fold != best) && bad++ == 0)
-      CHECK(0, "dar trial %u: folds %u log2d %u fft_log2 %u rho %u k %u gives %d %d %d, expected %d %d %d",
+      CHECK(0, "dar trial %u: folds %u log2d %u fft_log2 %u rho %u k %u gives %d %d %d, "
+            "expected %d %d %d",
             trial, cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio, k, res.fold, res.hit, res.multi,
             best, scored > 0, scored > 1);
   }
@@ -2177,14 +2216,31 @@ static void test_dar_job(void) {
     uint64_t pages[4096];
     size_t   np = eu_mem_pages(mem, pages, 4096), diff = 0;
     for (size_t p = 0; p < np; p++)
-      diff += memcmp(eu_mem_page(mem, pages[p]), eu_mem_page(fix, pages[p]), EU_MEM_PAGE_BYTES) != 0;
+      diff += memcmp(eu_mem_page(mem, pages[p]), eu_mem_page(fix, pages[p]), EU_MEM_PAGE_BYTES) !=
+              0;
     CHECK(diff == 0 && eu_mem_page_count(fix) == np, "DAR job changes %zu other pages", diff);
+
+    /* past the record limit no cell is read */
+    uint32_t dar_reads = 0, high_index = 0;
+    for (unsigned i = 0; i < tr.count; i++) dar_reads += tr.tag[i] == EU_ACC_DAR;
+    d.rec_limit = 3;
+    eu_desc_encode(&d, w);
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1000 + 4 * i, w[i]);
+    memset(&tr, 0, sizeof(tr));
+    eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res_off, dar_trace, &tr);
+    unsigned limited = 0;
+    for (unsigned i = 0; i < tr.count; i++) {
+      limited += tr.tag[i] == EU_ACC_DAR;
+      high_index |= tr.tag[i] == EU_ACC_DAR && tr.index[i] >= 3;
+    }
+    CHECK(dar_reads == 12 * res.records && limited == 36 && !high_index && res_off.overflow,
+          "DAR reads %u for %u records, %u with a limit of 3", dar_reads, res.records, limited);
 
     /* DAR_EN in a 128-byte ring: rule 23, no data access */
     memset(&tr, 0, sizeof(tr));
     eu_model_job(mem, 0x1000, EU_PASS_BOTH, &res, dar_trace, &tr);
-    CHECK(res.rule == (ang ? 14u : 23u) && tr.count == 6, "DAR_EN in a 128-byte ring: rule %u, %u accesses",
-          res.rule, tr.count);
+    CHECK(res.rule == (ang ? 14u : 23u) && tr.count == 6,
+          "DAR_EN in a 128-byte ring: rule %u, %u accesses", res.rule, tr.count);
     eu_mem_free(fix);
     eu_mem_free(off);
     eu_mem_free(mem);
@@ -2199,13 +2255,15 @@ static void test_dar_angle(void) {
 
   eu_twiddle(138, &c, &s);
   uint32_t y = eu_ang_input_v(one, minus, EU_TBL_POS(0, 0, 1, 1024), 138, 7, &sat);
-  CHECK(y == pack16(eu_rhe(-32767ll * c, 14), eu_rhe(-32767ll * s, 14)), "rotation at v = 138: %08x", y);
+  CHECK(y == pack16(eu_rhe(-32767ll * c, 14), eu_rhe(-32767ll * s, 14)),
+        "rotation at v = 138: %08x", y);
   CHECK(eu_dar_velocity(7, 10, 1) == 138 && eu_dar_velocity(7, 118, -1) == -138, "v of k and n");
 
   /* v = -4352, F = 4095, L = 9: rhe(-17821440, 12) = -4351, 257 mod 512, the negated T[1] */
   eu_twiddle(1, &c, &s);
   y = eu_ang_input_v(one, minus, EU_TBL_POS(0, 0, 1, 4095), -4352, 9, &sat);
-  CHECK(y == pack16(eu_rhe(32767ll * c, 14), eu_rhe(32767ll * s, 14)), "rotation at v = -4352: %08x", y);
+  CHECK(y == pack16(eu_rhe(32767ll * c, 14), eu_rhe(32767ll * s, 14)),
+        "rotation at v = -4352: %08x", y);
 
   /* fold 0 is the release 1.2 rotation */
   eu_rng_t rng;
@@ -2221,6 +2279,136 @@ static void test_dar_angle(void) {
            s1 != s2;
   }
   CHECK(bad == 0, "fold 0 changes %u rotations", bad);
+}
+
+/* Jobs A and B of one scene, each written as a 256-byte descriptor and run by the model */
+static void dar_pair_run(eu_mem_t *mem, const eu_desc_t *a, const eu_desc_t *b,
+                         eu_job_res_t *res_a, eu_job_res_t *res_b) {
+  uint32_t w[EU_DESC_WORDS_LARGE];
+  eu_desc_encode(a, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1000 + 4 * i, w[i]);
+  eu_desc_encode(b, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1100 + 4 * i, w[i]);
+  eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, res_a, NULL, NULL);
+  eu_model_job_size(mem, 0x1100, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, res_b, NULL, NULL);
+}
+
+/* The strongest record of B within one bin of a target, or -1 */
+static long dar_target_record(const eu_mem_t *mem, const eu_desc_t *b, uint32_t records,
+                              const eu_dar_scene_t *scene, const eu_dar_target_t *t) {
+  unsigned size = 1u << b->log2d, bin = eu_dar_target_bin(scene, t, EU_DAR_JOB_B);
+  unsigned bytes = b->ang_en ? 32 : 16;
+  long     best  = -1;
+  uint32_t top   = 0;
+  for (uint32_t i = 0; i < records; i++) {
+    uint32_t w0 = eu_mem_rd32(mem, b->rec_base + (uint64_t)bytes * i);
+    unsigned k  = EU_REC_DOPPLER(w0);
+    unsigned dk = (k + size - bin) % size;
+    if (EU_REC_RANGE(w0) != t->r || (dk > 1 && dk < size - 1)) continue;
+    uint32_t power = eu_mem_rd32(mem, b->rec_base + (uint64_t)bytes * i + 4);
+    if (best < 0 || power > top) {
+      best = (long)i;
+      top  = power;
+    }
+  }
+  return best;
+}
+
+static void test_dar_scene(void) {
+  eu_dar_scene_t scene;
+
+  /* ratio, folds and bins of the generator */
+  CHECK(eu_dar_ratio(7, 1.125, 7, 1.0) == 18432 && eu_dar_ratio(9, 1.0, 7, 1.0) == 65536 &&
+            eu_dar_ratio(8, 9.0, 6, 8.0) == 73728,
+        "DAR_RATIO of the generator");
+  eu_dar_scene_init(&scene, 6, 5, 36864, 500.0);
+  eu_dar_scene_target(&scene, 10, 63.7, 20.0, 0, 0);
+  eu_dar_scene_target(&scene, 10, -80.2, 20.0, 0, 0);
+  CHECK(eu_dar_target_bin(&scene, &scene.target[0], EU_DAR_JOB_B) == 0 &&
+            eu_dar_true_fold(&scene, &scene.target[0], 0) == 2 &&
+            eu_dar_true_fold(&scene, &scene.target[0], 31) == 2 &&
+            eu_dar_target_bin(&scene, &scene.target[0], EU_DAR_JOB_A) == 15 &&
+            eu_dar_target_bin(&scene, &scene.target[1], EU_DAR_JOB_B) == 16 &&
+            eu_dar_true_fold(&scene, &scene.target[1], 16) == -2,
+        "DAR scene bins and folds");
+
+  eu_rng_t rng;
+  eu_rng_seed(&rng, 71);
+  int lo = 0, hi = 0, outside = 0;
+  eu_dar_scene_init(&scene, 7, 7, 18432, 500.0);
+  for (unsigned n = 0; n < 20; n++) {
+    scene.targets = 0;
+    eu_dar_scene_random(&scene, &rng, 0, 1024, 16, 64, 3, 20.0, 0, 0);
+    for (unsigned i = 0; i < scene.targets; i++) {
+      const eu_dar_target_t *t = &scene.target[i];
+      int fold = eu_dar_true_fold(&scene, t, eu_dar_target_bin(&scene, t, EU_DAR_JOB_B));
+      lo |= fold == -4;
+      hi |= fold == 3;
+      outside += fold < -4 || fold > 3 || t->r % 16 != 0 || (i > 0 && t->r == scene.target[0].r);
+    }
+  }
+  CHECK(lo && hi && !outside && scene.targets == 64, "random DAR scene: %d targets outside",
+        outside);
+
+  /* two jobs of one scene: D_A = 64, D_B = 32, T_A/T_B = 9/8 puts hypotheses 8 bins apart */
+  for (unsigned ang = 0; ang < 2; ang++) {
+    eu_mem_t    *mem = eu_mem_new(EU_FILL_PATTERN);
+    eu_desc_t    a, b;
+    eu_grid_t    g;
+    eu_job_res_t res_a, res_b;
+    static const double u[4] = {-141.0, 45.3, 102.0, -7.6};
+    eu_dar_scene_init(&scene, 6, 5, eu_dar_ratio(6, 9.0, 5, 8.0), 400.0);
+    for (unsigned n = 0; n < 4; n++)
+      eu_dar_scene_target(&scene, 110 + 12 * n, u[n], 22.0, ang ? 20.0 + 9 * n : 0, 0);
+    eu_dar_descs(mem, &scene, ang ? 48 : 4, 100, 48, 3, 0x1000000000ull, &a, &b);
+    CHECK(b.dar_en && b.dar_pm_base == a.pm_base && b.dar_log2d == 6 && b.dar_ratio == 36864 &&
+              eu_desc_validate(&a) == 0 && eu_desc_validate(&b) == 0,
+          "DAR descriptors: rules %u and %u", eu_desc_validate(&a), eu_desc_validate(&b));
+    if (ang) {
+      b.ang_en = 1;
+      b.rows   = 1;
+      b.a_log2 = 6;
+      b.e_log2 = 0;
+      b.az_scale = 0x3F;
+      eu_grid_init(&g, &b, 12);
+      eu_grid_table(mem, &g, b.tbl_base);
+    }
+    eu_gen_dar_cube(mem, &rng, &a, &scene, EU_DAR_JOB_A, ang ? &g : NULL, 100, 148);
+    eu_gen_dar_cube(mem, &rng, &b, &scene, EU_DAR_JOB_B, ang ? &g : NULL, 100, 148);
+    dar_pair_run(mem, &a, &b, &res_a, &res_b);
+    CHECK(res_a.rule == 0 && res_b.rule == 0 && res_b.records >= 4 && res_b.records < 12,
+          "DAR pair: rules %u %u, %u records of B", res_a.rule, res_b.rule, res_b.records);
+
+    unsigned right = 0, az_right = 0, az_unfolded = 0;
+    for (unsigned n = 0; n < 4; n++) {
+      const eu_dar_target_t *t = &scene.target[n];
+      long i = dar_target_record(mem, &b, res_b.records, &scene, t);
+      if (i < 0) continue;
+      uint64_t at = b.rec_base + (uint64_t)(ang ? 32 : 16) * (uint64_t)i;
+      uint32_t w0 = eu_mem_rd32(mem, at);
+      unsigned k  = EU_REC_DOPPLER(w0);
+      right += (w0 & EU_REC_DAR_HIT) && EU_REC_DAR_FOLD(w0) == eu_dar_true_fold(&scene, t, k);
+      if (ang) {
+        /* the fold moves the peak back to the true azimuth */
+        uint32_t     table[96], x[48];
+        eu_ang_res_t fold0;
+        uint64_t     sat = 0;
+        eu_grid_words(&g, table);
+        for (unsigned c = 0; c < 48; c++)
+          x[c] = eu_mem_rd32(mem, b.dc_base + c * b.dc_chan_stride + t->r * b.dc_range_stride +
+                                      4 * k);
+        eu_ang_record_fold(&b, table, x, k, 0, &fold0, &sat);
+        az_right += EU_REC_AZ_BIN(eu_mem_rd32(mem, at + 16)) == (unsigned)lround(t->az);
+        az_unfolded += fold0.az_bin == (unsigned)lround(t->az);
+      }
+    }
+    CHECK(right == 4, "DAR pair%s: %u of 4 targets given their true fold",
+          ang ? " with angles" : "", right);
+    if (ang)
+      CHECK(az_right == 4 && az_unfolded < 4,
+            "DAR angles: %u of 4 at the true azimuth, %u without the fold", az_right, az_unfolded);
+    eu_mem_free(mem);
+  }
 }
 
 int main(int argc, char **argv) {
@@ -2250,6 +2438,7 @@ int main(int argc, char **argv) {
   test_dar_desc();
   test_dar_job();
   test_dar_angle();
+  test_dar_scene();
   test_cases();
   test_cm_stall_ports();
   printf("model self-test: %d checks, %d failures\n", checks, failures);
