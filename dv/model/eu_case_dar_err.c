@@ -543,13 +543,19 @@ static int post_dar_err(void) {
     const de_place_t *pl = &E.place[p];
     const job_t      *j  = &S.job[0][pl->job];
     uint32_t          count = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_REC_COUNT);
-    int               bad   = !pl->seen || (pl->need_writes && pl->pending == 0);
+    unsigned          after = 0;
+
+    /* the failing record cannot be issued, so neither it nor a later one is written */
+    for (unsigned i = pl->record; j->acked.tracked && i < j->acked.records; i++)
+      after += j->acked.record[i] != 0;
+    int bad = !pl->seen || (pl->need_writes && pl->pending == 0) || after != 0 || !j->acked.tracked;
     printf("%s descriptor %u: %s, record %u cell %u (n %+d), response %u at %010llx, %d record "
-           "writes outstanding at the error, code %u, REC_COUNT %u, acknowledged prefix %lld\n",
+           "writes outstanding at the error, code %u, REC_COUNT %u, acknowledged prefix %lld, %u "
+           "records from the failing one written\n",
            bad ? "ERROR: DAR error" : "DAR error", pl->job, pl->what, pl->record, pl->cell, pl->fold,
            pl->resp, (unsigned long long)S.inj[pl->inject].addr, pl->seen ? pl->pending : -1,
            EU_CPL_CODE(eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_WORD)), count,
-           (long long)acked_prefix(j));
+           (long long)acked_prefix(j), after);
     errors += bad;
   }
   return errors + de_check_reads();
