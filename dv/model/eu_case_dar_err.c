@@ -264,7 +264,8 @@ void eu_dar_job_reads(long long cpl_addr, int bursts, int long_bursts) {
       }
 }
 
-/* Bus state of a job at its ABORT write */
+/* Bus state of a job at its ABORT write, with the record beats written so
+ * far, one per record of 16 bytes */
 void eu_dar_abort_seen(int job, int in_flight, int reads, int records) {
   if (job < 0 || job >= MAX_JOBS) return;
   E.abort_seen[job]      = 1;

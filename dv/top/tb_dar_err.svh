@@ -45,8 +45,8 @@
     return count;
   endfunction
 
-  // DAR map reads in flight and per job, record writes per job, and the
-  // state at every ABORT write and read error response. The case is built
+  // DAR map reads in flight and per job, record beats written per job, and
+  // the state at every ABORT write and read error response. The case is built
   // before the first reset ends, so its knob is read then.
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -80,7 +80,7 @@
         end
         if (awvalid && awready) begin
           automatic int where = eu_dpi_classify(longint'(awaddr), 1);
-          if (counted(where) && where % 16 == AccRec) dar_job_records++;
+          if (counted(where) && where % 16 == AccRec) dar_job_records += int'(awlen) + 1;
           if (counted(where) && where % 16 == AccCpl) begin
             eu_dar_job_reads(longint'(awaddr), int'(dar_job_bursts), int'(dar_job_long));
             dar_job_bursts  = 0;
