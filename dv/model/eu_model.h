@@ -22,30 +22,6 @@
 #include "eu_regs.h"
 
 /* ---------------------------------------------------------------------------
- * Ambiguity-resolution layout, kept here until the register header has it
- * --------------------------------------------------------------------------- */
-
-#ifndef EU_CTRL_DAR_EN
-#define EU_CTRL_DAR_EN       (1u << 27)
-#endif
-#ifndef EU_DESC_DAR
-#define EU_DESC_DAR          0xB0u
-#define EU_DESC_DAR_RATIO    0xB4u
-#define EU_DESC_DAR_PM_BASE  0xB8u
-#define EU_DESC_DAR_ROW      0xBCu
-#endif
-#ifndef EU_DAR
-#define EU_DAR(folds, log2d, base_hi)                                   \
-  (((uint32_t)(folds) & 0x7u) | (((uint32_t)(log2d) & 0xFu) << 8) |     \
-   (((uint32_t)(base_hi) & 0xFFu) << 16))
-#endif
-#ifndef EU_REC_DAR_HIT
-#define EU_REC_DAR_FOLD(w0)  ((int)((((w0) >> 10) & 0xFu) ^ 0x8u) - 8)
-#define EU_REC_DAR_HIT       (1u << 14)
-#define EU_REC_DAR_MULTI     (1u << 15)
-#endif
-
-/* ---------------------------------------------------------------------------
  * Descriptor
  * --------------------------------------------------------------------------- */
 
