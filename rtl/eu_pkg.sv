@@ -664,7 +664,7 @@ package eu_pkg;
   localparam logic [ApbAddrW-1:0] RegPerfJob    = 12'h04C;
 
   localparam logic [31:0] IdValue      = 32'h4555_5250;
-  localparam logic [31:0] VersionValue = 32'h0001_0002;
+  localparam logic [31:0] VersionValue = 32'h0001_0003;
 
   localparam int unsigned RingIdxW  = 12;
   localparam int unsigned RingSizeW = 13;

@@ -3,7 +3,8 @@
 // =============================================================================
 
 // A fetched descriptor owes one completion: one command of two beats to its
-// status words, acknowledged before the next fetch. The wait from the fetch
+// status words, acknowledged before the next fetch. The fetch is the first
+// command of a descriptor, so the beat at 0xB0 is left out. The wait from the fetch
 // to that command is bounded by JobBound cycles (EU_JOB_BOUND), which formal
 // sets from its environment's response bounds and simulation sets to a
 // limit no job of the tests reaches.
@@ -138,7 +139,7 @@ endmodule
 bind eu_job eu_job_sva u_job_sva (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .desc_cmd_valid_o(desc_cmd_valid_o),
+    .desc_cmd_valid_o(desc_cmd_valid_o && !dar_cmd),
     .desc_cmd_ready_i(desc_cmd_ready_i),
     .desc_addr_i     (desc_cmd_o.addr),
     .cpl_cmd_valid_o (cpl_cmd_valid_o),

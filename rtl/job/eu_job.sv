@@ -86,7 +86,8 @@ module eu_job
   localparam int unsigned AngBeat = DwAng / BeatElems;
   localparam int unsigned CmBeat = DwCm / BeatElems;
   localparam int unsigned CmBeats = DescLargeBeats - CmBeat;
-  localparam int unsigned FetchBeatW = $clog2(DescLargeBeats + 1);
+  localparam int unsigned DarSlotOff = DwDar * 4 - DescBytes;
+  localparam int unsigned FetchBeatW = $clog2(DescDarBeat + 2);
   localparam int unsigned GridCellsW = AngRowsW + (1 << AngALog2W) - 1;
   localparam int unsigned ElSizeW = (1 << AngELog2W) + 1;
   localparam int unsigned ErrClientW = $bits(rd_err_i.client);
@@ -99,6 +100,14 @@ module eu_job
   localparam int unsigned CplWriteBit = 8;
   localparam int unsigned CplRespLsb = 9;
 
+  // Rules 23 to 28
+  localparam rule_e RuleDarSize = rule_e'(8'd23);
+  localparam rule_e RuleDarPass = rule_e'(8'd24);
+  localparam rule_e RuleDarFolds = rule_e'(8'd25);
+  localparam rule_e RuleDarRatio = rule_e'(8'd26);
+  localparam rule_e RuleDarLog2d = rule_e'(8'd27);
+  localparam rule_e RuleDarAlign = rule_e'(8'd28);
+
   // ===========================================================================
   // Sequencer state
   // ===========================================================================
@@ -107,6 +116,8 @@ module eu_job
     StIdle,
     StFetchCmd,
     StFetchData,
+    StDarCmd,
+    StDarData,
     StValidate,
     StStart,
     StWindow,
@@ -137,7 +148,7 @@ module eu_job
   logic                  desc_large;
 
   assign busy = (state_q != StIdle);
-  assign fetching = (state_q == StFetchCmd) || (state_q == StFetchData);
+  assign fetching = (state_q inside {StFetchCmd, StFetchData, StDarCmd, StDarData});
 
   // Job states, from job_start until the completion is issued
   assign running = (state_q inside {StStart, StWindow, StDoppler, StDopplerDrain, StRange,
@@ -193,14 +204,20 @@ module eu_job
 
   logic [AxiAddrW-1:RingAlignW] desc_addr_q;
   logic [AxiAddrW-1:RingAlignW] desc_slot;
+  logic [AxiAddrW-1:RingAlignW] dar_slot_q;
 
   assign desc_slot = (AxiAddrW - RingAlignW)'(cons_idx) << desc_large;
 
+  // The words from 0xB0 lie in the second 128-byte slot of the descriptor,
+  // whose address is registered during the first command for the same reason
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_addr_q <= '0;
+      dar_slot_q  <= '0;
     end else if (fetch_start) begin
       desc_addr_q <= ring_base[AxiAddrW-1:RingAlignW] + desc_slot;
+    end else if (state_q == StFetchCmd) begin
+      dar_slot_q <= desc_addr_q + 1'b1;
     end
   end
 
@@ -208,18 +225,32 @@ module eu_job
   // Descriptor fetch
   // ===========================================================================
 
+  // With DAR_EN in a 256-byte ring, the beat at 0xB0 follows the first run
+  // as a command of its own. Without it the fetch is that of release 1.2.
+  logic dar_cmd;
+  logic dar_fetch;
+
+  assign dar_cmd = (state_q == StDarCmd);
+
   always_comb begin
-    desc_cmd_o           = '0;
-    desc_cmd_o.addr      = {desc_addr_q, RingAlignW'(0)};
-    desc_cmd_o.run_elems = desc_large ? RunElemW'(DescLargeWords) : RunElemW'(DescCfgWords);
-    desc_cmd_o.runs1     = 10'd1;
-    desc_cmd_o.runs2     = ChanCntW'(1);
+    desc_cmd_o       = '0;
+    desc_cmd_o.runs1 = 10'd1;
+    desc_cmd_o.runs2 = ChanCntW'(1);
+    if (dar_cmd) begin
+      desc_cmd_o.addr      = {dar_slot_q, RingAlignW'(DarSlotOff)};
+      desc_cmd_o.run_elems = RunElemW'(BeatElems);
+    end else begin
+      desc_cmd_o.addr = {desc_addr_q, RingAlignW'(0)};
+      desc_cmd_o.run_elems = desc_large ? RunElemW'(DescLargeBeats * BeatElems)
+                                        : RunElemW'(DescCfgWords);
+    end
   end
 
-  assign desc_cmd_valid_o = (state_q == StFetchCmd);
+  assign desc_cmd_valid_o = (state_q == StFetchCmd) || dar_cmd;
   assign desc_rsv_ready_o = fetching;
 
-  // The last beat and, after an error beat, its error report end the fetch
+  // The last beat of a command and, after an error beat, its error report end
+  // that command. Beat numbers run on across both commands.
   logic                  last_seen_q;
   logic                  beat_err_q;
   logic [FetchBeatW-1:0] fetch_beat_q;
@@ -233,6 +264,8 @@ module eu_job
       last_seen_q  <= 1'b0;
       beat_err_q   <= 1'b0;
       fetch_beat_q <= '0;
+    end else if (dar_cmd) begin
+      last_seen_q <= 1'b0;
     end else if (desc_data_valid_i) begin
       last_seen_q  <= last_seen_q || desc_data_i.last;
       beat_err_q   <= beat_err_q || desc_data_i.err;
@@ -244,8 +277,10 @@ module eu_job
   logic [        DescBits-1:0] desc_q;
   logic [        AxiDataW-1:0] desc_ang_q;
   logic [CmBeats*AxiDataW-1:0] desc_cm_q;
+  logic [        AxiDataW-1:0] desc_dar_q;
   logic [        AxiDataW-1:0] desc_ang;
   logic [CmBeats*AxiDataW-1:0] desc_cm;
+  logic [        AxiDataW-1:0] desc_dar;
 
   always_ff @(posedge clk_i) begin
     for (int beat = 0; beat < DescCfgBeats; beat++) begin
@@ -261,12 +296,32 @@ module eu_job
         desc_cm_q[beat*AxiDataW+:AxiDataW] <= desc_data_i.data;
       end
     end
+    if (desc_data_valid_i && (fetch_beat_q == FetchBeatW'(DescDarBeat))) begin
+      desc_dar_q <= desc_data_i.data;
+    end
   end
 
-  // A 128-byte ring reads words 32 to 43 as zero
+  // Words 44 to 47 count only once their beat has arrived, so they read as
+  // zero without DAR_EN and after a failed first run
+  logic dar_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dar_valid_q <= 1'b0;
+    end else if (fetch_start) begin
+      dar_valid_q <= 1'b0;
+    end else if (desc_data_valid_i && (fetch_beat_q == FetchBeatW'(DescDarBeat))) begin
+      dar_valid_q <= 1'b1;
+    end
+  end
+
+  assign dar_fetch = desc_large && desc_q[CtrlDarEn];
+
+  // A 128-byte ring reads words 32 to 47 as zero
   assign desc_ang = desc_large ? desc_ang_q : '0;
   assign desc_cm  = desc_large ? desc_cm_q : '0;
-  assign cfg_o    = decode_desc(desc_raw_t'({desc_cm, desc_ang, StatusBits'(0), desc_q}));
+  assign desc_dar = dar_valid_q ? desc_dar_q : '0;
+  assign cfg_o    = decode_desc({desc_dar, desc_cm, desc_ang, StatusBits'(0), desc_q});
 
   // ===========================================================================
   // Validation
@@ -356,6 +411,22 @@ module eu_job
                    && (cfg_o.cm_row_stride[3:0] == '0);
   assign cm_stride_ok = (cfg_o.cm_row_stride >= StrideW'({cfg_o.range_count, 3'b000}));
 
+  // Ambiguity-resolution words. The ratio is checked on its whole word, so a
+  // value of 2^20 or more fails rather than wrapping into range.
+  logic [31:0] dar_ratio_word;
+  logic        dar_folds_ok;
+  logic        dar_ratio_ok;
+  logic        dar_log2d_ok;
+  logic        dar_aligned;
+
+  assign dar_ratio_word = desc_dar[32+:32];
+  assign dar_folds_ok = (cfg_o.dar_folds >= DarFoldsW'(DarFoldsMin))
+                     && (cfg_o.dar_folds <= DarFoldsW'(DarFoldsMax));
+  assign dar_ratio_ok = (dar_ratio_word != '0) && (dar_ratio_word[31:DarRatioW] == '0);
+  assign dar_log2d_ok = (cfg_o.dar_log2d >= DarLog2W'(FftLog2Min))
+                     && (cfg_o.dar_log2d <= DarLog2W'(FftLog2Max));
+  assign dar_aligned = (cfg_o.dar_pm_base[3:0] == '0) && (cfg_o.dar_row_stride[3:0] == '0);
+
   // Per-pass parameter checks
   logic      dop_params_ok;
   logic      dop_window_ok;
@@ -433,6 +504,18 @@ module eu_job
       rule = RULE_CM_ALIGN;
     end else if (cfg_o.cm_en && !cm_stride_ok) begin
       rule = RULE_CM_STRIDE;
+    end else if (cfg_o.dar_en && !desc_large) begin
+      rule = RuleDarSize;
+    end else if (cfg_o.dar_en && !range_sel) begin
+      rule = RuleDarPass;
+    end else if (cfg_o.dar_en && !dar_folds_ok) begin
+      rule = RuleDarFolds;
+    end else if (cfg_o.dar_en && !dar_ratio_ok) begin
+      rule = RuleDarRatio;
+    end else if (cfg_o.dar_en && !dar_log2d_ok) begin
+      rule = RuleDarLog2d;
+    end else if (cfg_o.dar_en && !dar_aligned) begin
+      rule = RuleDarAlign;
     end else begin
       rule = RULE_NONE;
     end
@@ -496,9 +579,9 @@ module eu_job
   // unit holds work yet.
   logic take_abort;
 
-  assign take_abort = abort_req && (state_q inside {StFetchCmd, StFetchData, StValidate, StStart,
-                                                    StWindow, StDoppler, StDopplerDrain, StRange,
-                                                    StRangeDrain});
+  assign take_abort = abort_req && (state_q inside {StFetchCmd, StFetchData, StDarCmd, StDarData,
+                                                    StValidate, StStart, StWindow, StDoppler,
+                                                    StDopplerDrain, StRange, StRangeDrain});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -559,7 +642,18 @@ module eu_job
           state_d = StFetchData;
         end
       end
+      // A failed first run ends the fetch without the beat at 0xB0
       StFetchData: begin
+        if (last_seen_q && (!beat_err_q || err_valid_q)) begin
+          state_d = (dar_fetch && !beat_err_q) ? StDarCmd : StValidate;
+        end
+      end
+      StDarCmd: begin
+        if (desc_cmd_ready_i) begin
+          state_d = StDarData;
+        end
+      end
+      StDarData: begin
         if (last_seen_q && (!beat_err_q || err_valid_q)) begin
           state_d = StValidate;
         end
@@ -786,9 +880,20 @@ module eu_job
   // Descriptor fetch traffic
   `EU_ASSERT(a_desc_rsv_in_fetch, desc_rsv_valid_i |-> fetching)
   `EU_ASSERT(a_desc_rsv_whole, desc_rsv_valid_i |-> (desc_rsv_i.elems != '0))
-  `EU_ASSERT(a_desc_data_in_fetch, desc_data_valid_i |-> (state_q == StFetchData))
+  `EU_ASSERT(a_desc_data_in_fetch, desc_data_valid_i |-> (state_q inside {StFetchData, StDarData}))
   `EU_ASSERT(a_desc_beat_full, desc_data_valid_i |-> (desc_data_i.mask == '1))
   `EU_ASSERT(a_desc_err_in_fetch, rd_fetch_err |-> fetching)
+
+  // Second fetch command
+  `EU_ASSERT(a_dar_cmd_enabled, dar_cmd |-> dar_fetch && !beat_err_q && !err_valid_q)
+  `EU_ASSERT(a_dar_cmd_after_run, dar_cmd |-> (fetch_beat_q == FetchBeatW'(DescDarBeat)))
+  `EU_ASSERT(a_dar_cmd_beat, dar_cmd |-> (desc_cmd_o.addr[3:0] == '0)
+                             && (desc_cmd_o.addr[RingAlignW-1:0] == RingAlignW'(DarSlotOff)))
+  `EU_ASSERT(a_dar_data_one_beat, (desc_data_valid_i && (state_q == StDarData)) |->
+                                  desc_data_i.last && (fetch_beat_q == FetchBeatW'(DescDarBeat)))
+  `EU_ASSERT(a_dar_words_enabled, (dar_valid_q && busy) |-> dar_fetch)
+  `EU_ASSERT(a_dar_words_fetched, ((state_q == StValidate) && dar_fetch && !err_valid_q) |->
+                                  dar_valid_q)
 
   // Completion traffic
   `EU_ASSERT(a_cpl_ack_in_wait, cpl_ack_valid_i |-> (state_q == StCplWait))
@@ -820,7 +925,7 @@ module eu_job
     if (!rst_ni) begin
       cpl_owed_q <= 1'b0;
     end else begin
-      if (desc_cmd_valid_o && desc_cmd_ready_i) begin
+      if (desc_cmd_valid_o && desc_cmd_ready_i && !dar_cmd) begin
         cpl_owed_q <= 1'b1;
       end else if (advance) begin
         cpl_owed_q <= 1'b0;
@@ -828,12 +933,14 @@ module eu_job
     end
   end
 
-  `EU_ASSERT(a_fetch_owes_none, (desc_cmd_valid_o && desc_cmd_ready_i) |-> !cpl_owed_q)
+  `EU_ASSERT(a_fetch_owes_none, (desc_cmd_valid_o && desc_cmd_ready_i && !dar_cmd) |-> !cpl_owed_q)
+  `EU_ASSERT(a_dar_cmd_owed, (desc_cmd_valid_o && dar_cmd) |-> cpl_owed_q)
   `EU_ASSERT(a_cpl_owed, (cpl_cmd_valid_o && cpl_cmd_ready_i) |-> cpl_owed_q)
   `EU_ASSERT(a_advance_owed, advance |-> cpl_owed_q)
   `EU_ASSERT(a_fetch_beats,
-             (desc_data_valid_i && desc_data_i.last) |-> (fetch_beat_q == (desc_large ?
-             FetchBeatW'(DescLargeBeats - 1) : FetchBeatW'(DescCfgBeats - 1))))
+             (desc_data_valid_i && desc_data_i.last && (state_q == StFetchData)) |->
+             (fetch_beat_q == (desc_large ? FetchBeatW'(DescLargeBeats - 1) :
+                                            FetchBeatW'(DescCfgBeats - 1))))
 `endif
 
   `EU_ASSERT_KNOWN(a_state_known, state_q)

@@ -10,11 +10,15 @@ module tb_job;
   localparam int unsigned MinJobs = 500;
   localparam int unsigned TimeoutCyc = 20000;
   localparam int unsigned CfgWords = 24;
-  localparam int unsigned DescWords = 44;
-  localparam int unsigned FetchBeats = DescWords / 4;
+  localparam int unsigned DescWords = 48;
+  localparam int unsigned RunWords = 44;
+  localparam int unsigned FetchBeats = RunWords / 4;
   localparam int unsigned AngWord = 32;
   localparam int unsigned CmWord = 36;
-  localparam int unsigned Rules = 22;
+  localparam int unsigned DarWord = 44;
+  localparam int unsigned DarOffset = 4 * DarWord;
+  localparam int unsigned DarEnBit = 27;
+  localparam int unsigned Rules = 28;
 
   typedef logic [31:0] desc_words_t[DescWords];
 
@@ -242,7 +246,19 @@ module tb_job;
     return wlog2 >= 1 && wlog2 <= 8 && comb <= 2;
   endfunction
 
-  // Words 32 to 43 read as zero with 128-byte descriptors
+  // Rules 25 to 28 on the DAR words
+  function automatic int ref_dar_rule(desc_words_t w);
+    int folds = int'(w[DarWord][2:0]);
+    int log2d = int'(w[DarWord][11:8]);
+    if (folds < 1 || folds > 4) return 25;
+    if (w[DarWord+1] == 0 || w[DarWord+1] > 32'h000F_FFFF) return 26;
+    if (log2d < 5 || log2d > 9) return 27;
+    if ((w[DarWord+2] % 16) != 0 || (w[DarWord+3] % 16) != 0) return 28;
+    return 0;
+  endfunction
+
+  // Words 32 to 47 read as zero with 128-byte descriptors, and words 44 to
+  // 47 unless DAR_EN
   function automatic int ref_rule(desc_words_t w, bit desc256);
     int pass = int'(w[0][1:0]);
     int fft_log2 = int'(w[0][11:8]);
@@ -284,6 +300,11 @@ module tb_job;
       if ((w[CmWord+2] % 16) != 0 || (w[CmWord+3] % 16) != 0 || (w[CmWord+5] % 16) != 0)
         return 21;
       if (longint'(w[CmWord+5]) < 8 * longint'(rc)) return 22;
+    end
+    if (w[0][DarEnBit]) begin
+      if (!desc256) return 23;
+      if (pass < 2) return 24;
+      return ref_dar_rule(w);
     end
     return 0;
   endfunction
@@ -333,7 +354,7 @@ module tb_job;
     w[0] = 32'(pass) | (32'(chance(50)) << 2) | (32'(chance(50)) << 3) | (32'(chance(50)) << 4) |
       (32'(chance(50)) << 5) | (32'(urand(0, 3)) << 6) | (32'(fft_log2) << 8) |
       (32'(urand(0, 31)) << 16) | (32'(chance(30)) << 24) | (32'(chance(25)) << 25) |
-      (32'(chance(30)) << 26);
+      (32'(chance(30)) << 26) | (32'(chance(25)) << DarEnBit);
 
     // A legal angle grid, with E = 1 or E at least ROWS
     a_log2 = urand(3, 7);
@@ -357,6 +378,12 @@ module tb_job;
     w[CmWord+3] &= ~32'hF;
     w[CmWord+5] = chance(30) ? 32'((8 * rc + 15) / 16 * 16 + 16 * urand(0, 3))
                              : ($urandom | 32'h0000_2000) & ~32'hF;
+
+    // Legal DAR words, ratio and log2 D_A anywhere in range
+    w[DarWord] = ($urandom & 32'hFFFF_F0F8) | 32'(urand(1, 4)) | (32'(urand(5, 9)) << 8);
+    w[DarWord+1] = chance(10) ? (chance(50) ? 32'h1 : 32'h000F_FFFF) : 32'(urand(1, 32'h000F_FFFF));
+    w[DarWord+2] &= ~32'hF;
+    w[DarWord+3] &= ~32'hF;
     w[5] = gen_cfar(1 << fft_log2, p);
     w[7] = gen_cfar((pass >= 2) ? rc : 1024, p);
     n = 1 << w[7][13:12];
@@ -370,7 +397,7 @@ module tb_job;
 
     // Break one field, at random
     if (chance(40)) begin
-      int field = urand(0, 26);
+      int field = urand(0, 32);
       unique case (field)
         0:       w[0][1:0] = 2'd0;
         1:       w[0][11:8] = 4'(urand(0, 15));
@@ -408,6 +435,15 @@ module tb_job;
         24:      w[CmWord+urand(2, 3)][urand(0, 3)] = 1'b1;
         25:      w[CmWord+5][urand(0, 3)] = 1'b1;
         26:      w[CmWord+5] = 32'(8 * int'(w[2][26:16]) - 16 * urand(1, 8)) & ~32'hF;
+        27: begin
+          w[0][DarEnBit] = 1'b1;
+          w[0][1:0]      = 2'(urand(1, 3));
+        end
+        28:      w[DarWord][2:0] = 3'(chance(30) ? 0 : urand(5, 7));
+        29:      w[DarWord+1] = chance(30) ? 32'h0 : (32'h0010_0000 | ($urandom >> urand(0, 11)));
+        30:      w[DarWord][11:8] = 4'(chance(50) ? urand(0, 4) : urand(10, 15));
+        31:      w[DarWord+2][urand(0, 3)] = 1'b1;
+        32:      w[DarWord+3][urand(0, 3)] = 1'b1;
         default: for (int i = 0; i < DescWords; i++) w[i] = $urandom;
       endcase
     end
@@ -503,7 +539,10 @@ module tb_job;
   bit                 d_cm;
   int                 jobs_ang;
   int                 jobs_cm;
+  int                 jobs_dar;
   int                 ang_starts;
+  longint             job_start_cycle;
+  int                 aborts_in_dar;
 
   function automatic int expected_code();
     if (d_fetch_err || d_data_err) return 3;
@@ -557,6 +596,7 @@ module tb_job;
     bit locked = m_enable || d_active;
     unique case (addr)
       RegCtrl: begin
+        if (data[1] && u_dut.state_q inside {u_dut.StDarCmd, u_dut.StDarData}) aborts_in_dar++;
         if (data[1]) note_abort();
         m_enable = data[0];
       end
@@ -613,10 +653,15 @@ module tb_job;
   // Bus and unit models
   // ===========================================================================
 
-  // Descriptor fetch
+  // Descriptor fetch. f_cmds counts the commands of the descriptor, f_beat
+  // its beats across both, and f_end is the beat after the command's last.
   int          f_state;
   int          f_delay;
   int          f_beat;
+  int          f_end;
+  int          f_first;
+  int          f_cmds;
+  bit          f_dar_due;
   bit          f_inject;
   int          f_fail_beat;
   int          f_pulse_delay;
@@ -648,6 +693,14 @@ module tb_job;
   int          k_ang_hi;
   bit          k_quiet;
 
+  // Directed fetch timing: fixed latency, every beat at once, and the beat
+  // of the DAR command with an error when k_dar_err
+  bit          k_fixed;
+  int          k_latency;
+  int          k_dar_latency;
+  bit          k_dar_err;
+  bit          k_run_err;
+
   function automatic void models_reset();
     desc_cmd_ready  = 0;
     desc_rsv_valid  = 0;
@@ -676,6 +729,8 @@ module tb_job;
     fft_in_fire     = 0;
     dcfar_stall     = 0;
     f_state         = 0;
+    f_cmds          = 0;
+    f_dar_due       = 0;
     f_pulse_armed   = 0;
     c_state         = 0;
     u_in_dop        = 0;
@@ -696,7 +751,7 @@ module tb_job;
   endfunction
 
   function automatic void fetch_model();
-    desc_cmd_ready  = chance(70);
+    desc_cmd_ready  = k_fixed || chance(70);
     desc_data_valid = 0;
     rd_err_valid    = 0;
 
@@ -704,14 +759,16 @@ module tb_job;
     if (f_pulse_armed) begin
       if (f_pulse_delay == 0) begin
         rd_err_valid     = 1;
-        rd_err.addr      = f_addr + 40'(16 * f_fail_beat);
+        rd_err.addr      = f_addr + 40'(16 * int'(f_fail_beat - f_first));
         rd_err.resp      = chance(50) ? RESP_SLVERR : RESP_DECERR;
         rd_err.client    = 3'(RdDesc);
         f_pulse_armed    = 0;
-        d_fetch_err      = 1;
-        d_fetch_err_addr = rd_err.addr;
-        d_fetch_err_resp = rd_err.resp;
-        model_error(rd_err.addr, rd_err.resp, 0);
+        if (!d_fetch_err) begin
+          d_fetch_err      = 1;
+          d_fetch_err_addr = rd_err.addr;
+          d_fetch_err_resp = rd_err.resp;
+          model_error(rd_err.addr, rd_err.resp, 0);
+        end
       end else begin
         f_pulse_delay--;
       end
@@ -720,27 +777,46 @@ module tb_job;
     unique case (f_state)
       0: begin
         if (desc_cmd_valid && desc_cmd_ready) begin
-          check(desc_cmd.addr == d_addr, $sformatf(
-                "fetch address 0x%010h, expected 0x%010h", desc_cmd.addr, d_addr));
-          check(
-            32'(desc_cmd.run_elems) == (d_large ? DescWords : CfgWords) && desc_cmd.runs1 == 1
-                && desc_cmd.runs2 == 1
-                && !desc_cmd.gather,
-            "fetch command shape");
-          f_addr      = desc_cmd.addr;
-          f_delay     = urand(0, 6);
-          f_inject    = !k_quiet && chance(8);
-          f_fail_beat = urand(0, d_large ? FetchBeats - 1 : 5);
-          f_state     = 1;
-          for (int i = 0; i < DescWords; i++) begin
-            d_words[i] = (i < CfgWords || d_large) ? mem_read(f_addr + 40'(4 * i)) : 32'h0;
+          f_addr = desc_cmd.addr;
+          check(desc_cmd.runs1 == 1 && desc_cmd.runs2 == 1 && !desc_cmd.gather,
+                "fetch command shape");
+          if (f_cmds == 0) begin
+            check(desc_cmd.addr == d_addr, $sformatf(
+                  "fetch address 0x%010h, expected 0x%010h", desc_cmd.addr, d_addr));
+            check(32'(desc_cmd.run_elems) == (d_large ? RunWords : CfgWords),
+                  $sformatf("fetch of %0d elements", desc_cmd.run_elems));
+            f_beat      = 0;
+            f_end       = d_large ? FetchBeats : CfgWords / 4;
+            f_inject    = k_run_err || (!k_quiet && chance(8));
+            for (int i = 0; i < DescWords; i++) begin
+              d_words[i] = (i < CfgWords || (d_large && i < RunWords)) ? mem_read(
+                  f_addr + 40'(4 * i)) : 32'h0;
+            end
+          end else begin
+            check(f_dar_due, "fetch command after the descriptor was fetched");
+            check(desc_cmd.addr == d_addr + 40'(DarOffset), $sformatf(
+                  "DAR fetch address 0x%010h, expected 0x%010h", desc_cmd.addr,
+                  d_addr + 40'(DarOffset)));
+            check(desc_cmd.run_elems == 4, $sformatf(
+                  "DAR fetch of %0d elements", desc_cmd.run_elems));
+            f_end       = FetchBeats + 1;
+            f_inject    = k_dar_err || (!k_quiet && chance(8));
+            f_dar_due   = 0;
+            for (int i = DarWord; i < DescWords; i++) begin
+              d_words[i] = mem_read(d_addr + 40'(4 * i));
+            end
           end
+          f_cmds++;
+          f_first     = f_beat;
+          f_fail_beat = urand(f_beat, f_end - 1);
+          f_delay     = k_fixed ? ((f_cmds > 1) ? k_dar_latency : k_latency) : urand(0, 6);
+          f_state     = 1;
         end
       end
       1: begin
         if (f_delay == 0) begin
           desc_rsv_valid = 1;
-          desc_rsv.elems = d_large ? 7'(DescWords) : 7'(CfgWords);
+          desc_rsv.elems = 7'(4 * (f_end - f_beat));
           f_state        = 2;
         end else begin
           f_delay--;
@@ -749,28 +825,34 @@ module tb_job;
       2: begin
         if (desc_rsv_ready) begin
           f_state = 3;
-          f_beat  = 0;
           if (f_inject) begin
             f_pulse_armed = 1;
-            f_pulse_delay = urand(0, 15);
+            f_pulse_delay = k_fixed ? 0 : urand(0, 15);
           end
         end
       end
       3: begin
         desc_rsv_valid = 0;
-        if (chance(70)) begin
+        if (k_fixed || chance(70)) begin
           desc_data_valid = 1;
           desc_data.data = {
             d_words[4*f_beat+3], d_words[4*f_beat+2], d_words[4*f_beat+1], d_words[4*f_beat]
           };
           desc_data.mask = 4'hF;
-          desc_data.last = (f_beat == (d_large ? FetchBeats - 1 : 5));
+          desc_data.last = (f_beat == f_end - 1);
           desc_data.err = f_inject && (f_beat >= f_fail_beat);
           f_beat++;
-          if (f_beat == (d_large ? FetchBeats : 6)) begin
-            f_state   = 0;
-            d_fetched = 1;
-            d_rule    = f_inject ? 0 : ref_rule(d_words, d_large);
+          if (f_beat == f_end) begin
+            f_state = 0;
+
+            // The beat at 0xB0 follows an intact first run of a 256-byte
+            // descriptor with DAR_EN
+            if (f_cmds == 1 && d_large && d_words[0][DarEnBit] && !f_inject) begin
+              f_dar_due = 1;
+            end else begin
+              d_fetched = 1;
+              d_rule    = (f_inject || d_fetch_err) ? 0 : ref_rule(d_words, d_large);
+            end
           end
         end
       end
@@ -907,6 +989,15 @@ module tb_job;
             && cfg.cm_out_base == {d_words[CmWord+4][15:8], d_words[CmWord+3]}
             && cfg.cm_row_stride == d_words[CmWord+5],
         "shadow clutter-map configuration");
+      check(
+        cfg.dar_en == d_words[0][DarEnBit] && cfg.dar_folds == d_words[DarWord][2:0]
+            && cfg.dar_log2d == d_words[DarWord][11:8]
+            && cfg.dar_ratio == d_words[DarWord+1][19:0]
+            && cfg.dar_pm_base == {d_words[DarWord][23:16], d_words[DarWord+2]}
+            && cfg.dar_row_stride == d_words[DarWord+3],
+        "shadow ambiguity-resolution configuration");
+      if (d_words[0][DarEnBit]) jobs_dar++;
+      job_start_cycle = cycle;
       d_job_ran   = 1;
       d_ang       = d_words[0][24];
       d_cm        = d_words[0][25];
@@ -1098,6 +1189,8 @@ module tb_job;
         d_ang            = 0;
         d_cm             = 0;
         d_start_cycle    = cycle;
+        f_cmds           = 0;
+        f_dar_due        = 0;
       end
       if (cpl_cmd_valid && !d_cpl_issued) begin
         check(d_fetched && (!(d_flush_seen || d_job_ran) || units_idle_prev),
@@ -1274,6 +1367,7 @@ module tb_job;
     w[0][1:0]       = pass;
     w[0][24]        = ang;
     w[0][25]        = 1'b0;
+    w[0][DarEnBit]  = 1'b0;
     w[AngWord]      = ang_word;
     w[AngWord+1]    = tbl_base[31:0];
     w[AngWord+2]    = {$urandom} & 32'hFFFF_FF00 | 32'(tbl_base[39:32]);
@@ -1520,6 +1614,197 @@ module tb_job;
     k_ang_hi = 400;
   endtask
 
+  // ===========================================================================
+  // Directed ambiguity-resolution descriptors
+  // ===========================================================================
+
+  typedef struct {
+    bit          desc256;
+    int          pass;
+    int          folds;
+    logic [31:0] ratio;
+    int          log2d;
+    logic [39:0] pm_base;
+    logic [31:0] stride;
+    int          rule;
+  } dar_case_t;
+
+  function automatic dar_case_t dar_case(bit desc256, int pass, int folds, logic [31:0] ratio,
+                                         int log2d, logic [39:0] pm_base, logic [31:0] stride,
+                                         int rule);
+    dar_case_t c;
+    c.desc256 = desc256;
+    c.pass    = pass;
+    c.folds   = folds;
+    c.ratio   = ratio;
+    c.log2d   = log2d;
+    c.pm_base = pm_base;
+    c.stride  = stride;
+    c.rule    = rule;
+    return c;
+  endfunction
+
+  // A legal job, then the DAR words set with random reserved bits
+  function automatic desc_words_t dar_desc(dar_case_t c);
+    desc_words_t w;
+    w = legal_desc(2'(c.pass), 1'b0, AngOk, 40'h10);
+    w[0][DarEnBit] = 1'b1;
+    w[DarWord]     = ($urandom & 32'hFF00_F0F8) | 32'(c.folds) | (32'(c.log2d) << 8)
+                   | (32'(c.pm_base[39:32]) << 16);
+    w[DarWord+1]   = c.ratio;
+    w[DarWord+2]   = c.pm_base[31:0];
+    w[DarWord+3]   = c.stride;
+    return w;
+  endfunction
+
+  // Cycles from the first fetch command to job_start, with fixed timing
+  task automatic fetch_cycles(desc_words_t w, bit desc256, output int cycles);
+    logic [31:0] cpl[8];
+    k_fixed       = 1;
+    k_latency     = 40;
+    k_dar_latency = 40;
+    run_directed(w, desc256, cpl);
+    expect_cpl(cpl, 1, 0, "timed fetch");
+    cycles  = int'(job_start_cycle - d_start_cycle);
+    k_fixed = 0;
+  endtask
+
+  task automatic dar_tests();
+    dar_case_t   cases[$];
+    desc_words_t w;
+    logic [31:0] cpl          [8];
+    int          cycles_small;
+    int          cycles_large;
+    int          cycles_dar;
+    int          cycles_dar_off;
+
+    k_quiet  = 1;
+    k_ang_lo = 0;
+    k_ang_hi = 0;
+    setup_ring();
+
+    // Rules 23 to 28 in order, each at its limits and one past them
+    cases.push_back(dar_case(1, 2, 1, 32'h0000_0001, 5, 40'h00_0000_0000, 32'h0000_0010, 0));
+    cases.push_back(dar_case(1, 3, 4, 32'h000F_FFFF, 9, 40'hFF_FFFF_FFF0, 32'hFFFF_FFF0, 0));
+    cases.push_back(dar_case(1, 2, 3, 32'h0000_4800, 7, 40'h12_3456_7890, 32'h0000_0400, 0));
+    cases.push_back(dar_case(0, 2, 1, 32'h0000_4000, 7, 40'h10, 32'h400, 23));
+    cases.push_back(dar_case(0, 1, 0, 32'h0000_0000, 0, 40'h4, 32'h4, 23));
+    cases.push_back(dar_case(1, 1, 1, 32'h0000_4000, 7, 40'h10, 32'h400, 24));
+    cases.push_back(dar_case(1, 1, 0, 32'h0000_0000, 0, 40'h4, 32'h4, 24));
+    cases.push_back(dar_case(1, 2, 0, 32'h0000_4000, 7, 40'h10, 32'h400, 25));
+    cases.push_back(dar_case(1, 2, 5, 32'h0000_4000, 7, 40'h10, 32'h400, 25));
+    cases.push_back(dar_case(1, 3, 7, 32'h0000_4000, 7, 40'h10, 32'h400, 25));
+    cases.push_back(dar_case(1, 2, 0, 32'h0000_0000, 0, 40'h4, 32'h4, 25));
+    cases.push_back(dar_case(1, 2, 2, 32'h0000_0000, 7, 40'h10, 32'h400, 26));
+    cases.push_back(dar_case(1, 2, 2, 32'h0010_0000, 7, 40'h10, 32'h400, 26));
+    cases.push_back(dar_case(1, 3, 2, 32'h8000_0001, 7, 40'h10, 32'h400, 26));
+    cases.push_back(dar_case(1, 2, 2, 32'h0010_4000, 7, 40'h10, 32'h400, 26));
+    cases.push_back(dar_case(1, 2, 2, 32'h0000_0000, 4, 40'h4, 32'h4, 26));
+    cases.push_back(dar_case(1, 2, 4, 32'h0000_8000, 4, 40'h10, 32'h400, 27));
+    cases.push_back(dar_case(1, 2, 4, 32'h0000_8000, 10, 40'h10, 32'h400, 27));
+    cases.push_back(dar_case(1, 3, 4, 32'h0000_8000, 0, 40'h10, 32'h400, 27));
+    cases.push_back(dar_case(1, 2, 4, 32'h0000_8000, 15, 40'h10, 32'h400, 27));
+    cases.push_back(dar_case(1, 2, 4, 32'h0000_8000, 4, 40'h4, 32'h4, 27));
+    cases.push_back(dar_case(1, 2, 1, 32'h0000_8000, 9, 40'h08, 32'h400, 28));
+    cases.push_back(dar_case(1, 2, 1, 32'h0000_8000, 9, 40'hAB_0000_0001, 32'h400, 28));
+    cases.push_back(dar_case(1, 2, 1, 32'h0000_8000, 9, 40'h10, 32'h408, 28));
+    cases.push_back(dar_case(1, 3, 1, 32'h0000_8000, 9, 40'h10, 32'h1, 28));
+    cases.push_back(dar_case(1, 2, 1, 32'h0000_8000, 9, 40'h14, 32'h0000_0004, 28));
+
+    foreach (cases[i]) begin
+      w = dar_desc(cases[i]);
+      run_directed(w, cases[i].desc256, cpl);
+      expect_cpl(cpl, (cases[i].rule == 0) ? 1 : 2, cases[i].rule, $sformatf("DAR case %0d", i));
+      check(f_cmds == (cases[i].desc256 ? 2 : 1), $sformatf(
+            "DAR case %0d: %0d fetch commands", i, f_cmds));
+    end
+
+    // Rule 22 comes before rule 23, and DAR_EN combines with ANG_EN and CM_EN
+    w = cm_desc(cm_case(1, 2, 0, CmOk, 40'h10, 40'h20, -16, 22));
+    w[0][DarEnBit] = 1'b1;
+    w[DarWord] = 32'h0;
+    run_directed(w, 1'b1, cpl);
+    expect_cpl(cpl, 2, 22, "clutter-map stride before the DAR rules");
+    w = cm_desc(cm_case(1, 3, 1, CmOk, 40'h10, 40'h20, 0, 0));
+    w[0][24] = 1'b1;
+    w[0][DarEnBit] = 1'b1;
+    w[DarWord] = 32'h0005_0904;
+    w[DarWord+1] = 32'h0000_4800;
+    w[DarWord+2] = 32'h0000_1000;
+    w[DarWord+3] = 32'h0000_0800;
+    run_directed(w, 1'b1, cpl);
+    expect_cpl(cpl, 1, 0, "DAR_EN with ANG_EN and CM_EN");
+    check(f_cmds == 2, "DAR_EN with ANG_EN and CM_EN: second fetch");
+
+    // Without DAR_EN the DAR words are neither fetched nor checked
+    w = dar_desc(dar_case(1, 1, 0, 32'hFFFF_FFFF, 15, 40'h1, 32'h1, 0));
+    w[0][DarEnBit] = 1'b0;
+    run_directed(w, 1'b1, cpl);
+    expect_cpl(cpl, 1, 0, "bad DAR words without DAR_EN");
+    check(f_cmds == 1, "DAR words fetched without DAR_EN");
+
+    // An error on the beat at 0xB0 is a fetch error at its address
+    w = dar_desc(dar_case(1, 2, 2, 32'h0000_4800, 7, 40'h10, 32'h400, 0));
+    k_dar_err = 1;
+    run_directed(w, 1'b1, cpl);
+    k_dar_err = 0;
+    expect_cpl(cpl, 3, 0, "error on the DAR beat");
+    check(cpl[5] == d_addr[31:0] + DarOffset && cpl[6][7:0] == d_addr[39:32] && !cpl[6][8],
+          $sformatf("error on the DAR beat: address 0x%02h_%08h", cpl[6][7:0], cpl[5]));
+    check(f_cmds == 2, "error on the DAR beat: second fetch");
+
+    // An error on the first run leaves the beat at 0xB0 unread
+    k_run_err = 1;
+    run_directed(w, 1'b1, cpl);
+    k_run_err = 0;
+    expect_cpl(cpl, 3, 0, "error on the first run of a DAR descriptor");
+    check(f_cmds == 1, "DAR beat read after a failed first run");
+
+    // An abort during the second fetch ends the descriptor without a job:
+    // ABORTED when it is legal, CONFIG when it fails a DAR rule
+    for (int i = 0; i < 4; i++) begin
+      bit bad = (i % 2) == 1;
+      bit ok;
+      int aborts_before = aborts_in_dar;
+      w = dar_desc(dar_case(1, 3, bad ? 5 : 4, 32'h0000_4800, 8, 40'h10, 32'h400, 0));
+      k_fixed       = 1;
+      k_latency     = 10;
+      k_dar_latency = 60 + 40 * i;
+      apb_write(RegCtrl, 32'h0);
+      apb_write(RegDescSize, 32'd256);
+      put_desc(m_prod, w);
+      apb_write(RegProdIdx, 32'((m_prod + 1) % m_ring_size));
+      apb_write(RegCtrl, 32'h1);
+      while (!(u_dut.state_q inside {u_dut.StDarCmd, u_dut.StDarData})) wait_cycles(1);
+      if (i >= 2) wait_cycles(20);
+      apb_write(RegCtrl, 32'h3);
+      wait_idle(ok);
+      k_fixed = 0;
+      check(ok && aborts_in_dar == aborts_before + 1, $sformatf("abort %0d not during the DAR fetch", i));
+      expect_cpl(last_cpl, bad ? 2 : 4, bad ? 25 : 0, $sformatf("abort %0d during the DAR fetch", i));
+      check(!d_job_ran, $sformatf("abort %0d during the DAR fetch: job started", i));
+    end
+
+    // Fetch cycles: the 1.2 fetch is kept without DAR_EN, and the beat at
+    // 0xB0 costs one more command with DAR_EN
+    w = dar_desc(dar_case(1, 2, 2, 32'h0000_4800, 7, 40'h10, 32'h400, 0));
+    fetch_cycles(w, 1'b1, cycles_dar);
+    w[0][DarEnBit] = 1'b0;
+    fetch_cycles(w, 1'b1, cycles_dar_off);
+    fetch_cycles(w, 1'b0, cycles_small);
+    w = legal_desc(3, 1'b0, AngOk, 40'h10);
+    fetch_cycles(w, 1'b1, cycles_large);
+    $display("fetch to job_start at a latency of %0d: 128-byte %0d, 256-byte %0d and %0d, DAR_EN %0d cycles",
+             k_latency, cycles_small, cycles_large, cycles_dar_off, cycles_dar);
+    check(cycles_large == cycles_small + 5 && cycles_dar_off == cycles_large,
+          "fetch cycles without DAR_EN");
+    check(cycles_dar > cycles_large + k_dar_latency, "fetch cycles with DAR_EN");
+
+    k_quiet  = 0;
+    k_ang_lo = 0;
+    k_ang_hi = 400;
+  endtask
+
   // A descriptor of the ring's size in its slot, with the status words set
   function automatic void put_desc(int slot, desc_words_t w);
     logic [39:0] base = m_ring_base + 40'((m_desc_large ? 256 : 128) * slot);
@@ -1633,6 +1918,11 @@ module tb_job;
     k_quiet  = 0;
     k_ang_lo = 0;
     k_ang_hi = 400;
+    k_fixed  = 0;
+    k_dar_err = 0;
+    k_run_err = 0;
+    jobs_dar = 0;
+    aborts_in_dar = 0;
     model_reset();
     models_reset();
     wait_cycles(5);
@@ -1642,17 +1932,18 @@ module tb_job;
     desc_size_tests();
     ang_tests();
     cm_tests();
+    dar_tests();
     setup_ring();
     for (int i = 0; i < Batches; i++) run_batch(i);
 
     $display("descriptors %0d: ran %0d, flushed %0d, config %0d, aborted %0d, axi %0d; %0d checks",
              jobs_done, jobs_ran, jobs_flushed, jobs_config, jobs_aborted, jobs_axi, checks);
-    $display("angle jobs run %0d, angle starts %0d, clutter-map jobs run %0d", jobs_ang, ang_starts,
-             jobs_cm);
+    $display("angle jobs run %0d, angle starts %0d, clutter-map jobs run %0d, DAR jobs run %0d",
+             jobs_ang, ang_starts, jobs_cm, jobs_dar);
     for (int r = 1; r <= Rules; r++) check(rule_hits[r] > 0, $sformatf("rule %0d never failed", r));
     check(
       jobs_done >= MinJobs && jobs_flushed > 20 && jobs_config > 20 && jobs_aborted > 10
-          && jobs_axi > 20 && jobs_ang > 20 && jobs_cm > 20,
+          && jobs_axi > 20 && jobs_ang > 20 && jobs_cm > 20 && jobs_dar > 20,
       "too few descriptors of some kind");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
