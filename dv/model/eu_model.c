@@ -15,7 +15,7 @@ const char *const eu_acc_name[EU_ACC_TAGS] = {
     "descriptor fetch", "window table",  "cube read",     "Doppler cube write",
     "power-map write",  "power-map read", "snapshot gather", "snapshot write",
     "record write",     "completion write", "channel-table read", "clutter-map read",
-    "clutter-map write"};
+    "clutter-map write", "DAR read"};
 
 #define U32_MAX_SAT 0xFFFFFFFFull
 #define POWER_MAX   0x7FFFFFFFu
@@ -48,6 +48,7 @@ void eu_desc_decode_size(const uint32_t *w, unsigned desc_size, eu_desc_t *d) {
   d->ang_en      = field(w[0], 24, 1);
   d->cm_en       = field(w[0], 25, 1);
   d->cm_init     = field(w[0], 26, 1);
+  d->dar_en      = field(w[0], 27, 1);
   d->pass        = field(w[0], 0, 2);
   d->irq_en      = field(w[0], 2, 1);
   d->snap_en     = field(w[0], 3, 1);
@@ -99,10 +100,30 @@ void eu_desc_decode_size(const uint32_t *w, unsigned desc_size, eu_desc_t *d) {
     d->cm_in_base    = ((uint64_t)field(w[40], 0, 8) << 32) | w[38];
     d->cm_out_base   = ((uint64_t)field(w[40], 8, 8) << 32) | w[39];
     d->cm_row_stride = w[41];
+
+    /* words 44 to 47 are fetched only with DAR_EN */
+    if (d->dar_en) {
+      d->dar_folds      = field(w[44], 0, 3);
+      d->dar_log2d      = field(w[44], 8, 4);
+      d->dar_ratio      = w[45];
+      d->dar_pm_base    = ((uint64_t)field(w[44], 16, 8) << 32) | w[46];
+      d->dar_row_stride = w[47];
+    }
   }
 }
 
 unsigned eu_fetch_bytes(unsigned desc_size) { return desc_size == EU_DESC_SIZE_LARGE ? 176 : 96; }
+
+int eu_fetch_dar(const eu_desc_t *d) { return d->desc_size == EU_DESC_SIZE_LARGE && d->dar_en; }
+
+void eu_desc_dar_cfg(const eu_desc_t *d, eu_dar_cfg *cfg) {
+  cfg->folds      = d->dar_folds;
+  cfg->log2d      = d->dar_log2d;
+  cfg->fft_log2   = d->log2d;
+  cfg->ratio      = d->dar_ratio;
+  cfg->pm_base    = d->dar_pm_base;
+  cfg->row_stride = d->dar_row_stride;
+}
 
 static uint32_t encode_cfar(const eu_cfar_cfg_t *cfg) {
   return EU_CFAR(cfg->p, cfg->g, cfg->nlog2, cfg->mode, cfg->k);
@@ -113,6 +134,7 @@ void eu_desc_encode(const eu_desc_t *d, uint32_t *w) {
   memset(w, 0, (large ? EU_DESC_WORDS_LARGE : EU_DESC_WORDS) * sizeof(uint32_t));
   w[0] = EU_CTRL_PASS(d->pass) | (d->irq_en ? EU_CTRL_IRQ_EN : 0) | (d->ang_en ? EU_CTRL_ANG_EN : 0) |
          (d->cm_en ? EU_CTRL_CM_EN : 0) | (d->cm_init ? EU_CTRL_CM_INIT : 0) |
+         (d->dar_en ? EU_CTRL_DAR_EN : 0) |
          (d->snap_en ? EU_CTRL_SNAP_EN : 0) | (d->peak_en ? EU_CTRL_PEAK_EN : 0) |
          (d->edge ? EU_CTRL_EDGE_ONESIDE : 0) | EU_CTRL_COMBINE(d->combine) |
          EU_CTRL_FFT_LOG2(d->log2d) | EU_CTRL_NCI_SHIFT(d->nci_shift);
@@ -150,6 +172,10 @@ void eu_desc_encode(const eu_desc_t *d, uint32_t *w) {
     w[39] = (uint32_t)d->cm_out_base;
     w[40] = EU_CM_BASE_HI(d->cm_in_base >> 32, d->cm_out_base >> 32);
     w[41] = d->cm_row_stride;
+    w[44] = EU_DAR(d->dar_folds, d->dar_log2d, d->dar_pm_base >> 32);
+    w[45] = d->dar_ratio;
+    w[46] = (uint32_t)d->dar_pm_base;
+    w[47] = d->dar_row_stride;
   }
 }
 
@@ -212,6 +238,14 @@ unsigned eu_desc_validate(const eu_desc_t *d) {
     if (d->cm_wlog2 < 1 || d->cm_wlog2 > 8 || d->cm_comb > EU_CM_COMB_ALONE) return 20;
     if ((d->cm_in_base | d->cm_out_base | d->cm_row_stride) & 15u) return 21;
     if ((uint64_t)d->cm_row_stride < 8ull * r) return 22;
+  }
+  if (d->dar_en) {
+    if (d->desc_size != EU_DESC_SIZE_LARGE) return 23;
+    if (!rng) return 24;
+    if (d->dar_folds < 1 || d->dar_folds > 4) return 25;
+    if (d->dar_ratio < 1 || d->dar_ratio > EU_DAR_RATIO_MAX) return 26;
+    if (d->dar_log2d < 5 || d->dar_log2d > 9) return 27;
+    if ((d->dar_pm_base | d->dar_row_stride) & 15u) return 28;
   }
   return 0;
 }
@@ -539,10 +573,13 @@ static uint64_t cpower(uint32_t s) {
 
 uint32_t eu_ang_input(uint32_t sample, uint32_t gain, uint32_t pos, unsigned k, unsigned log2d,
                       uint64_t *sat) {
-  unsigned dsize = 1u << log2d;
-  int64_t  ks    = k < dsize / 2 ? (int64_t)k : (int64_t)k - (int64_t)dsize;
-  int64_t  theta = eu_rhe(ks * (int64_t)field(pos, 16, 12), log2d + 3) & 511;
-  int32_t  t_re, t_im;
+  return eu_ang_input_v(sample, gain, pos, eu_dar_signed_bin(log2d, k), log2d, sat);
+}
+
+uint32_t eu_ang_input_v(uint32_t sample, uint32_t gain, uint32_t pos, int v, unsigned log2d,
+                        uint64_t *sat) {
+  int64_t theta = eu_rhe((int64_t)v * (int64_t)field(pos, 16, 12), log2d + 3) & 511;
+  int32_t t_re, t_im;
 
   eu_twiddle((unsigned)(theta & 255), &t_re, &t_im);
   if (theta >= 256) {
@@ -555,6 +592,12 @@ uint32_t eu_ang_input(uint32_t sample, uint32_t gain, uint32_t pos, unsigned k, 
 
 void eu_ang_record(const eu_desc_t *d, const uint32_t *table, const uint32_t *samples,
                    unsigned k, eu_ang_res_t *res, uint64_t *sat) {
+  eu_ang_record_fold(d, table, samples, k, 0, res, sat);
+}
+
+void eu_ang_record_fold(const eu_desc_t *d, const uint32_t *table, const uint32_t *samples,
+                        unsigned k, int fold, eu_ang_res_t *res, uint64_t *sat) {
+  int      v      = eu_dar_velocity(d->log2d, k, fold);
   unsigned a_cols = 1u << d->a_log2;
   unsigned e_pts  = 1u << d->e_log2;
   uint32_t grid[16][128], spec[16][128], z[32], zf[32];
@@ -572,7 +615,7 @@ void eu_ang_record(const eu_desc_t *d, const uint32_t *table, const uint32_t *sa
   for (unsigned c = 0; c < d->chan; c++) {
     uint32_t pos = table[2 * c + 1];
     unsigned col = field(pos, 0, 7), row = field(pos, 8, 4), en = field(pos, 15, 1);
-    uint32_t y   = eu_ang_input(samples[c], table[2 * c], pos, k, d->log2d, sat);
+    uint32_t y   = eu_ang_input_v(samples[c], table[2 * c], pos, v, d->log2d, sat);
     if (en && row < d->rows && col < a_cols) grid[row][col] = y;
   }
 
@@ -630,6 +673,16 @@ static uint32_t job_rd32(job_ctx_t *ctx, uint64_t addr, eu_acc_t tag, uint32_t i
 static void job_wr32(job_ctx_t *ctx, uint64_t addr, uint32_t value, eu_acc_t tag, uint32_t index) {
   if (ctx->fn) ctx->fn(ctx->arg, addr & EU_MEM_ADDR_MASK, 4, 1, tag, index);
   eu_mem_wr32(ctx->mem, addr, value);
+}
+
+typedef struct {
+  job_ctx_t *ctx;
+  uint32_t   index;
+} dar_ctx_t;
+
+static uint32_t dar_rd32(void *arg, uint64_t addr) {
+  dar_ctx_t *dar = arg;
+  return job_rd32(dar->ctx, addr, EU_ACC_DAR, dar->index);
 }
 
 static uint32_t sat32(uint64_t v) { return v > U32_MAX_SAT ? (uint32_t)U32_MAX_SAT : (uint32_t)v; }
@@ -799,6 +852,13 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
         dropped++;
         continue;
       }
+      eu_dar_res fold = {0, 0, 0};
+      if (d->dar_en) {
+        eu_dar_cfg cfg;
+        dar_ctx_t  dar = {ctx, index};
+        eu_desc_dar_cfg(d, &cfg);
+        eu_dar_resolve(&cfg, k, rbin, dar_rd32, &dar, &fold);
+      }
       if (gather) {
         for (unsigned c = 0; c < d->chan; c++) {
           uint64_t src = d->dc_base + (uint64_t)c * d->dc_chan_stride +
@@ -811,7 +871,7 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
       }
       uint32_t w0 = (rbin & 0x3FFu) | ((k & 0x1FFu) << 16) | (dflag ? EU_REC_DFLAG : 0) |
                     (cut[i].decision ? EU_REC_RFLAG : 0) | (cut[i].one_sided ? EU_REC_EDGE : 0) |
-                    (d->snap_en ? EU_REC_SNAP : 0);
+                    (d->snap_en ? EU_REC_SNAP : 0) | (d->dar_en ? eu_dar_word0(&fold) : 0);
       uint32_t w3 = (uint32_t)((cut[i].z >> 32) & 0x3Fu) |
                     ((uint32_t)(uint16_t)(int16_t)cut[i].margin << 16);
       unsigned bytes = d->ang_en ? EU_REC_BYTES_ANG : EU_REC_BYTES;
@@ -824,7 +884,7 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
       if (d->ang_en) {
         eu_ang_res_t ang;
         uint32_t     w[4];
-        eu_ang_record(d, table, gathered, k, &ang, &ang_sat);
+        eu_ang_record_fold(d, table, gathered, k, fold.fold, &ang, &ang_sat);
         eu_ang_words(&ang, w);
         for (unsigned n = 0; n < 4; n++) eu_mem_wr32(ctx->mem, a + 16 + 4 * n, w[n]);
       }
@@ -859,6 +919,8 @@ void eu_model_job_size(eu_mem_t *mem, uint64_t desc_addr, unsigned desc_size, un
       fn(arg, (desc_addr + 16 * b) & EU_MEM_ADDR_MASK, 16, 0, EU_ACC_FETCH, 0);
   }
   eu_model_fetch(mem, desc_addr, desc_size, &desc);
+  if (fn && eu_fetch_dar(&desc))
+    fn(arg, (desc_addr + EU_DESC_DAR) & EU_MEM_ADDR_MASK, 16, 0, EU_ACC_FETCH, 0);
   res->rule = eu_desc_validate(&desc);
   if (res->rule != 0) return;
 

@@ -12,20 +12,47 @@
  * with desc_size 128 or 256. eu_model_job is eu_model_job_size at 128.
  * eu_desc_encode writes EU_DESC_WORDS_LARGE words when desc->desc_size is 256
  * and EU_DESC_WORDS otherwise; eu_desc_decode reads 24 words as a 128-byte
- * descriptor, eu_desc_decode_size reads 44 at 256. */
+ * descriptor, eu_desc_decode_size reads 48 at 256, words 44 to 47 only with
+ * DAR_EN. */
 
 #include <stdint.h>
 
+#include "eu_dar.h"
 #include "eu_mem.h"
+#include "eu_regs.h"
+
+/* ---------------------------------------------------------------------------
+ * Ambiguity-resolution layout, kept here until the register header has it
+ * --------------------------------------------------------------------------- */
+
+#ifndef EU_CTRL_DAR_EN
+#define EU_CTRL_DAR_EN       (1u << 27)
+#endif
+#ifndef EU_DESC_DAR
+#define EU_DESC_DAR          0xB0u
+#define EU_DESC_DAR_RATIO    0xB4u
+#define EU_DESC_DAR_PM_BASE  0xB8u
+#define EU_DESC_DAR_ROW      0xBCu
+#endif
+#ifndef EU_DAR
+#define EU_DAR(folds, log2d, base_hi)                                   \
+  (((uint32_t)(folds) & 0x7u) | (((uint32_t)(log2d) & 0xFu) << 8) |     \
+   (((uint32_t)(base_hi) & 0xFFu) << 16))
+#endif
+#ifndef EU_REC_DAR_HIT
+#define EU_REC_DAR_FOLD(w0)  ((int)((((w0) >> 10) & 0xFu) ^ 0x8u) - 8)
+#define EU_REC_DAR_HIT       (1u << 14)
+#define EU_REC_DAR_MULTI     (1u << 15)
+#endif
 
 /* ---------------------------------------------------------------------------
  * Descriptor
  * --------------------------------------------------------------------------- */
 
 #define EU_DESC_WORDS       24
-#define EU_DESC_WORDS_LARGE 44 /* eu_desc_decode/encode handle 24 words, or 44 with desc_size 256 */
+#define EU_DESC_WORDS_LARGE 48 /* eu_desc_decode/encode handle 24 words, or 48 with desc_size 256 */
 
-/* Bytes of a descriptor fetch, 96 or 176 */
+/* Bytes of a descriptor fetch's first run, 96 or 176 */
 unsigned eu_fetch_bytes(unsigned desc_size);
 
 typedef struct {
@@ -88,12 +115,24 @@ typedef struct {
   uint64_t      cm_in_base;
   uint64_t      cm_out_base;
   uint32_t      cm_row_stride;
+  unsigned      dar_en;
+  unsigned      dar_folds;
+  unsigned      dar_log2d;
+  uint32_t      dar_ratio; /* the whole DAR_RATIO word */
+  uint64_t      dar_pm_base;
+  uint32_t      dar_row_stride;
 } eu_desc_t;
 
 void     eu_desc_decode(const uint32_t word[EU_DESC_WORDS], eu_desc_t *desc);
 void     eu_desc_decode_size(const uint32_t *word, unsigned desc_size, eu_desc_t *desc);
 void     eu_desc_encode(const eu_desc_t *desc, uint32_t *word);
 unsigned eu_desc_validate(const eu_desc_t *desc);
+
+/* 1 when the fetch adds one beat at descriptor + 0xB0 after the first run */
+int      eu_fetch_dar(const eu_desc_t *desc);
+
+/* Ambiguity-resolution configuration of a job B descriptor */
+void     eu_desc_dar_cfg(const eu_desc_t *desc, eu_dar_cfg *cfg);
 
 /* ---------------------------------------------------------------------------
  * Doppler pass arithmetic
@@ -124,9 +163,16 @@ typedef struct {
 void eu_ang_record(const eu_desc_t *desc, const uint32_t *table, const uint32_t *samples,
                    unsigned k, eu_ang_res_t *res, uint64_t *sat);
 
+/* As eu_ang_record, rotating by v = k_s + fold·D instead of k_s (DAR_EN) */
+void eu_ang_record_fold(const eu_desc_t *desc, const uint32_t *table, const uint32_t *samples,
+                        unsigned k, int fold, eu_ang_res_t *res, uint64_t *sat);
+
 /* Steps 1 and 2 for one channel: y'_c from s_c, its two table words and the record's bin k */
 uint32_t eu_ang_input(uint32_t sample, uint32_t gain, uint32_t pos, unsigned k, unsigned log2d,
                       uint64_t *sat);
+/* The same with the signed Doppler frequency v of the rotation given */
+uint32_t eu_ang_input_v(uint32_t sample, uint32_t gain, uint32_t pos, int v, unsigned log2d,
+                        uint64_t *sat);
 /* Natural-order transform of n = 2^log2n packed samples (steps 4 and 6) */
 void     eu_ang_fft(const uint32_t *in, unsigned log2n, unsigned scale, uint32_t *out,
                     uint64_t *sat);
@@ -204,15 +250,19 @@ typedef enum {
   EU_ACC_TBL,
   EU_ACC_CM_RD,
   EU_ACC_CM_WR,
+  EU_ACC_DAR,
   EU_ACC_TAGS
 } eu_acc_t;
 
 extern const char *const eu_acc_name[EU_ACC_TAGS];
 
 /* Called for every element the job reads or writes, in model order. index is the record for
- * gathers, snapshots and records, the Doppler row for power-map reads and for clutter-map reads
- * and writes, the table element (0 to 2C-1) for EU_ACC_TBL and 0 otherwise. A record is one
- * call of 16 bytes, or 32 with ANG_EN, and a clutter-map word one call of 8 bytes. */
+ * gathers, DAR cell reads, snapshots and records, the Doppler row for power-map reads and for
+ * clutter-map reads and writes, the table element (0 to 2C-1) for EU_ACC_TBL and 0 otherwise.
+ * A record is one call of 16 bytes, or 32 with ANG_EN, and a clutter-map word one call of 8
+ * bytes. A DAR cell is one call of 4 bytes at the word's address, in issue order, before the
+ * record's gathers; its bus burst is the 16-byte beat holding the word. With DAR_EN the fetch
+ * adds one EU_ACC_FETCH call of 16 bytes at descriptor + 0xB0. */
 typedef void (*eu_access_fn)(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
                              uint32_t index);
 
