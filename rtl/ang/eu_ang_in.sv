@@ -56,7 +56,7 @@ module eu_ang_in
 );
 
   localparam int unsigned TableBeatW = ChanW - 1;
-  localparam int unsigned PhaseW     = 10;  // k_s, -256 to 255
+  localparam int unsigned PhaseW     = DarUnfoldW;  // v = k_s + n*D
   localparam int unsigned PhaseProdW = PhaseW + AngFracW + 1;
   localparam int unsigned PreSumW    = IqW + 1;
   localparam int unsigned KW         = IqW + PreSumW;
@@ -338,20 +338,24 @@ module eu_ang_in
   typedef struct packed {
     cplx_t             sample;
     logic              odd;
-    logic [PhaseW-1:0] phase;  // k_s
+    logic [PhaseW-1:0] phase;  // v
     logic              last;
     logic              pair;
   } read_stage_t;
 
+  // Unfolded bin v = k + (n - 1)*D in the upper half and k + n*D below it,
+  // where k < D fills the bits below the shifted fold
   logic        [PhaseW-1:0] doppler_wide;
-  logic        [PhaseW-1:0] points;
+  logic        [DarFoldW:0] fold_offset;
+  logic        [PhaseW-1:0] fold_wide;
   logic                     upper_half;
   logic                     read_valid_q;
   read_stage_t              read_q;
 
   assign doppler_wide = PhaseW'(smp_i.doppler);
-  assign points       = PhaseW'(1) << fft_log2_i;
   assign upper_half   = smp_i.doppler[fft_log2_i-1'b1];
+  assign fold_offset  = {smp_i.fold[DarFoldW-1], smp_i.fold} - (DarFoldW + 1)'(upper_half);
+  assign fold_wide    = {{(PhaseW - DarFoldW - 1) {fold_offset[DarFoldW]}}, fold_offset};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,7 +369,7 @@ module eu_ang_in
     if (smp_take) begin
       read_q.sample <= smp_i.sample;
       read_q.odd    <= smp_i.chan[0];
-      read_q.phase  <= doppler_wide - (upper_half ? points : '0);
+      read_q.phase  <= doppler_wide + (fold_wide << fft_log2_i);
       read_q.last   <= smp_i.last;
       read_q.pair   <= fill_q;
     end
@@ -601,7 +605,7 @@ module eu_ang_in
   // Rotation phase
   // ===========================================================================
 
-  // theta = rhe(k_s * F, L + 3) mod 512, from the product registered with
+  // theta = rhe(v * F, L + 3) mod 512, from the product registered with
   // the calibration operands. Only its low nine bits are kept.
 
   logic [      ThetaW:0] phase_shifted;

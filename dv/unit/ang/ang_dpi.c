@@ -180,12 +180,13 @@ unsigned ang_table_word(int index)
  * Records
  * --------------------------------------------------------------------------- */
 
-static void make_samples(int kind, unsigned k, uint32_t *samples)
+static void make_samples(int kind, unsigned k, int fold, uint32_t *samples)
 {
   const double pi = acos(-1.0);
   unsigned     chan = job_desc.chan;
   unsigned     d    = 1u << job_desc.log2d;
   int          k_s  = (k < d / 2) ? (int)k : (int)k - (int)d;
+  int          v    = k_s + fold * (int)d;
 
   for (unsigned c = 0; c < chan; c++) samples[c] = 0;
 
@@ -210,7 +211,7 @@ static void make_samples(int kind, unsigned k, uint32_t *samples)
       double g_re   = part_re(job_table[2 * c]);
       double g_im   = part_im(job_table[2 * c]);
       double phase  = 2.0 * pi * (az * entry_col(c) + el * entry_row(c));
-      double tdm    = 2.0 * pi * (double)k_s * (double)entry_frac(c) / (4096.0 * (double)d);
+      double tdm    = 2.0 * pi * (double)v * (double)entry_frac(c) / (4096.0 * (double)d);
       double g_arg  = (g_re == 0.0 && g_im == 0.0) ? 0.0 : atan2(g_im, g_re);
       double angle  = phase - tdm - g_arg;
       samples[c] = pack(clip16(amplitude * cos(angle) + noise * (draw_unit() - 0.5)),
@@ -253,17 +254,17 @@ static void make_samples(int kind, unsigned k, uint32_t *samples)
   }
 }
 
-/* Draws the samples of one record at Doppler bin k and returns the expected
- * result as valid, az_bin, el_bin and the six Lq values, with the record's
- * clip count in sat. */
-void ang_record(int k, int kind, uint32_t *samples, uint32_t *expect, int64_t *sat)
+/* Draws the samples of one record at Doppler bin k and fold n and returns
+ * the expected result as valid, az_bin, el_bin and the six Lq values, with
+ * the record's clip count in sat. */
+void ang_record(int k, int fold, int kind, uint32_t *samples, uint32_t *expect, int64_t *sat)
 {
   eu_ang_res_t res;
   uint64_t     clips = 0;
 
-  make_samples(kind, (unsigned)k, samples);
+  make_samples(kind, (unsigned)k, fold, samples);
   memset(&res, 0, sizeof res);
-  eu_ang_record(&job_desc, job_table, samples, (unsigned)k, &res, &clips);
+  eu_ang_record_fold(&job_desc, job_table, samples, (unsigned)k, fold, &res, &clips);
 
   expect[0] = res.valid;
   expect[1] = res.az_bin;

@@ -35,6 +35,7 @@ module tb_ang;
 
   import "DPI-C" function void ang_record(
     input  int          k,
+    input  int          fold,
     input  int          kind,
     output int unsigned samples[MaxChan],
     output int unsigned result[ResultWords],
@@ -67,6 +68,7 @@ module tb_ang;
   typedef struct {
     int       index;
     int       k;
+    int       fold;
     int       kind;
     samples_t samples;
     ang_res_t expected;
@@ -92,6 +94,7 @@ module tb_ang;
     int records;
     int kind;         // sample kind, or SmpMixed
     int edge_bins;    // Doppler bins near -D/2, D/2-1 and 0 only
+    int folds;        // DAR_FOLDS, folds n from -2^(folds-1) to 2^(folds-1)-1, or 0 for n = 0
     int latency_min;
     int latency_max;
     int smp_gap_pct;
@@ -375,6 +378,7 @@ module tb_ang;
     element.sample  = rec.samples[c];
     element.chan    = ChanW'(c);
     element.doppler = DopplerW'(rec.k);
+    element.fold    = DarFoldW'(rec.fold);
     element.last    = (c == int'(cfg.channels) - 1);
     return element;
   endfunction
@@ -405,6 +409,7 @@ module tb_ang;
           smp.sample  <= $urandom();
           smp.chan    <= ChanW'($urandom());
           smp.doppler <= DopplerW'($urandom());
+          smp.fold    <= DarFoldW'($urandom());
           smp.last    <= 1'($urandom());
         end
       end
@@ -421,7 +426,8 @@ module tb_ang;
   endfunction
 
   task automatic compare_result(record_t rec, ang_res_t actual);
-    string where = $sformatf("record %0d (k %0d, kind %0d)", rec.index, rec.k, rec.kind);
+    string where = $sformatf("record %0d (k %0d, n %0d, kind %0d)", rec.index, rec.k, rec.fold,
+                             rec.kind);
     result_checks++;
     if (actual.valid !== rec.expected.valid)
       fail($sformatf("%s: valid %0d, expected %0d", where, actual.valid, rec.expected.valid));
@@ -512,6 +518,7 @@ module tb_ang;
     job.records       = 6;
     job.kind          = SmpMixed;
     job.edge_bins     = 0;
+    job.folds         = 0;
     job.latency_min   = 2;
     job.latency_max   = $urandom_range(60, 2);
     job.smp_gap_pct   = $urandom_range(40);
@@ -538,6 +545,14 @@ module tb_ang;
     return $urandom_range(d - 1);
   endfunction
 
+  // Folds at both ends of the range half of the time, as they give the
+  // largest unfolded bins
+  function automatic int draw_fold(int folds);
+    int half = 1 << (folds - 1);
+    if ($urandom_range(1) == 0) return ($urandom_range(1) == 0) ? -half : half - 1;
+    return int'($urandom_range(2 * half - 1)) - half;
+  endfunction
+
   function automatic logic [AxiAddrW-1:0] draw_table_base(int chan);
     logic [AxiAddrW-1:0] base = {1'b0, 7'($urandom()), $urandom()} & ~AxiAddrW'(15);
     // Half of the tables cross a 4-KB boundary, which splits a burst
@@ -554,6 +569,7 @@ module tb_ang;
     next = cfg_t'(bits);
     next.pass     = ($urandom_range(1) == 0) ? PASS_RANGE : PASS_BOTH;
     next.ang_en   = 1'b1;
+    next.dar_en   = (job.folds != 0);
     next.channels = ChanCntW'(job.chan);
     next.fft_log2 = FftLog2W'(job.log2d);
     next.a_log2   = AngALog2W'(job.a_log2);
@@ -569,9 +585,9 @@ module tb_ang;
   // Draws the table and every record of the job, with their expected results
   task automatic prepare_job(job_t job);
     job_number++;
-    job_name = $sformatf("job %0d, grid %0dx%0d, E %0d, C %0d, D %0d, flags 0x%02h", job_number,
-                         job.rows, 1 << job.a_log2, 1 << job.e_log2, job.chan, 1 << job.log2d,
-                         job.flags);
+    job_name = $sformatf("job %0d, grid %0dx%0d, E %0d, C %0d, D %0d, flags 0x%02h, H %0d",
+                         job_number, job.rows, 1 << job.a_log2, 1 << job.e_log2, job.chan,
+                         1 << job.log2d, job.flags, (job.folds != 0) ? 1 << job.folds : 0);
     set_config(job);
     ang_job(job.chan, job.log2d, job.a_log2, job.rows, job.e_log2, job.az_scale, job.el_scale,
             longint'(cfg.tbl_base), job.flags);
@@ -584,8 +600,9 @@ module tb_ang;
       longint      clips;
       rec.index = i;
       rec.k     = draw_bin(job.log2d, job.edge_bins != 0);
+      rec.fold  = (job.folds != 0) ? draw_fold(job.folds) : 0;
       rec.kind  = (job.kind == SmpMixed) ? draw_kind() : job.kind;
-      ang_record(rec.k, rec.kind, rec.samples, words, clips);
+      ang_record(rec.k, rec.fold, rec.kind, rec.samples, words, clips);
       rec.expected.valid  = words[0][0];
       rec.expected.az_bin = AngColW'(words[1]);
       rec.expected.el_bin = AngElBinW'(words[2]);
@@ -797,6 +814,36 @@ module tb_ang;
       run_job(job);
     end
 
+    // TDM rotation of unfolded bins with DAR_EN, every D and every fold
+    // count, Doppler bins at the edges, and the extreme folds
+    for (int log2d = FftLog2Min; log2d <= FftLog2Max; log2d++) begin
+      job = default_job(4, 4, 2, 48);
+      job.log2d = log2d;
+      job.flags = TblCal | TblTdm;
+      job.edge_bins = 1;
+      job.folds = DarFoldsMax;
+      job.records = 8;
+      run_job(job);
+    end
+    for (int folds = DarFoldsMin; folds <= DarFoldsMax; folds++) begin
+      job = default_job(5, 4, 2, 192);
+      job.flags = TblAll;
+      job.folds = folds;
+      job.kind = SmpTarget;
+      job.records = 6;
+      run_job(job);
+    end
+    job = default_job(3, 2, 1, 16);
+    job.log2d = FftLog2Max;
+    job.flags = TblTdm | TblRailGain;
+    job.kind = SmpRails;
+    job.folds = DarFoldsMax;
+    job.az_scale = 0;
+    job.el_scale = 0;
+    job.records = 8;
+    job.smp_gap_pct = 0;
+    run_job(job);
+
     // equal powers: zero, one populated cell, a constant grid and a real cosine
     for (int kind = SmpZero; kind <= SmpMirror; kind++) begin
       job = default_job(4, 2, 3, 32);
@@ -971,6 +1018,7 @@ module tb_ang;
                         AngELog2Max, e_min), $urandom_range(MaxChan, 1));
       job.flags = $urandom_range(63);
       job.records = $urandom_range(8, 2);
+      job.folds = ($urandom_range(1) == 0) ? 0 : $urandom_range(DarFoldsMax, DarFoldsMin);
       run_job(job);
     end
 
