@@ -187,8 +187,7 @@ module fv_job
       fetch_q       <= 1'b0;
     end else begin
       if (desc_take) begin
-        beats_left_q <= (desc_cmd.run_elems == RunElemW'(DescLargeWords)) ? 4'(DescLargeBeats)
-                                                                          : 4'(DescCfgBeats);
+        beats_left_q <= 4'(desc_cmd.run_elems / BeatElems);
         fetch_q      <= 1'b1;
       end else if (desc_data_valid_i) begin
         beats_left_q <= beats_left_q - 1'b1;
