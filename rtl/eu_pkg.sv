@@ -124,6 +124,8 @@ package eu_pkg;
   localparam int unsigned DarRatioW   = 20;  // rho, six integer and 14 fraction bits
   localparam int unsigned DarRatioQ   = 14;
   localparam int unsigned DarLog2W    = 4;   // DAR_LOG2D, 5 to 9
+  localparam int unsigned DarLog2Min  = 5;   // job A's FFT size, whatever this build's
+  localparam int unsigned DarLog2Max  = 9;
   localparam int unsigned DarUnfoldW  = 14;  // u = k_s + n*D_B, signed
   localparam int unsigned DarCells    = 3;   // bins a-1, a and a+1
 
@@ -228,7 +230,13 @@ package eu_pkg;
     RULE_CM_PASS   = 8'd19,
     RULE_CM_PARAM  = 8'd20,
     RULE_CM_ALIGN  = 8'd21,
-    RULE_CM_STRIDE = 8'd22
+    RULE_CM_STRIDE = 8'd22,
+    RULE_DAR_SIZE  = 8'd23,
+    RULE_DAR_PASS  = 8'd24,
+    RULE_DAR_FOLDS = 8'd25,
+    RULE_DAR_RATIO = 8'd26,
+    RULE_DAR_LOG2D = 8'd27,
+    RULE_DAR_ALIGN = 8'd28
   } rule_e;
 
   typedef enum logic [1:0] {

@@ -100,14 +100,6 @@ module eu_job
   localparam int unsigned CplWriteBit = 8;
   localparam int unsigned CplRespLsb = 9;
 
-  // Rules 23 to 28
-  localparam rule_e RuleDarSize = rule_e'(8'd23);
-  localparam rule_e RuleDarPass = rule_e'(8'd24);
-  localparam rule_e RuleDarFolds = rule_e'(8'd25);
-  localparam rule_e RuleDarRatio = rule_e'(8'd26);
-  localparam rule_e RuleDarLog2d = rule_e'(8'd27);
-  localparam rule_e RuleDarAlign = rule_e'(8'd28);
-
   // ===========================================================================
   // Sequencer state
   // ===========================================================================
@@ -423,8 +415,8 @@ module eu_job
   assign dar_folds_ok = (cfg_o.dar_folds >= DarFoldsW'(DarFoldsMin))
                      && (cfg_o.dar_folds <= DarFoldsW'(DarFoldsMax));
   assign dar_ratio_ok = (dar_ratio_word != '0) && (dar_ratio_word[31:DarRatioW] == '0);
-  assign dar_log2d_ok = (cfg_o.dar_log2d >= DarLog2W'(FftLog2Min))
-                     && (cfg_o.dar_log2d <= DarLog2W'(FftLog2Max));
+  assign dar_log2d_ok = (cfg_o.dar_log2d >= DarLog2W'(DarLog2Min))
+                     && (cfg_o.dar_log2d <= DarLog2W'(DarLog2Max));
   assign dar_aligned = (cfg_o.dar_pm_base[3:0] == '0) && (cfg_o.dar_row_stride[3:0] == '0);
 
   // Per-pass parameter checks
@@ -505,17 +497,17 @@ module eu_job
     end else if (cfg_o.cm_en && !cm_stride_ok) begin
       rule = RULE_CM_STRIDE;
     end else if (cfg_o.dar_en && !desc_large) begin
-      rule = RuleDarSize;
+      rule = RULE_DAR_SIZE;
     end else if (cfg_o.dar_en && !range_sel) begin
-      rule = RuleDarPass;
+      rule = RULE_DAR_PASS;
     end else if (cfg_o.dar_en && !dar_folds_ok) begin
-      rule = RuleDarFolds;
+      rule = RULE_DAR_FOLDS;
     end else if (cfg_o.dar_en && !dar_ratio_ok) begin
-      rule = RuleDarRatio;
+      rule = RULE_DAR_RATIO;
     end else if (cfg_o.dar_en && !dar_log2d_ok) begin
-      rule = RuleDarLog2d;
+      rule = RULE_DAR_LOG2D;
     end else if (cfg_o.dar_en && !dar_aligned) begin
-      rule = RuleDarAlign;
+      rule = RULE_DAR_ALIGN;
     end else begin
       rule = RULE_NONE;
     end
