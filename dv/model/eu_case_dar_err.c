@@ -44,6 +44,7 @@ typedef struct {
 } de_place_t;
 
 static struct {
+  int        bus;
   de_place_t place[DE_PLACE_MAX];
   unsigned   places;
 
@@ -230,6 +231,9 @@ static void de_spans(void) {
     }
 }
 
+/* The testbench watches the DAR reads of this case */
+void eu_dar_bus_on(void) { E.bus = 1; }
+
 /* A read of some DAR job's map cells */
 int eu_dar_map_read(long long bus_addr) {
   uint64_t addr = (uint64_t)bus_addr & EU_MEM_ADDR_MASK;
@@ -278,7 +282,10 @@ void eu_dar_abort_seen(int job, int in_flight, int reads, int records) {
  * its own, 3·H per record */
 static int de_check_reads(void) {
   int errors = 0, checked = 0;
-  if (!S.perf_seen) return 0;
+  if (!E.bus) {
+    printf("NOTE: no bus run, the DAR read bursts of %s are not counted\n", S.name);
+    return 0;
+  }
   for (unsigned p = 0; p < S.phases; p++)
     for (unsigned n = 0; n < S.ring[p].count && n < MAX_JOBS; n++) {
       const job_t     *j = &S.job[p][n];
@@ -536,7 +543,7 @@ static unsigned de_first_cell(const eu_desc_t *d, uint32_t (*rec)[4], unsigned e
 
 static int post_dar_err(void) {
   int errors = 0;
-  if (!S.perf_seen) {
+  if (!E.bus) {
     printf("NOTE: no bus run, the DAR error placements are not checked\n");
     return 0;
   }
@@ -673,7 +680,7 @@ static void case_dar_reset(void) {
   eu_desc_t other = de_valid_job(7, 700, 3, 8, 3 * DE_RATIO_ONE / 2);
   de_add(1, &other);
   set_knob("dar_watch", 1);
-  set_knob("reset_dar_reads", 60 + eu_rng_below(&S.rng, 200));
+  set_knob("reset_dar_reads", 150 + eu_rng_below(&S.rng, 300));
   S.post = de_check_reads;
 }
 

@@ -4,6 +4,7 @@
 
 // Included inside tb_top, whose APB driver, bus monitor and reset task it uses.
 
+  import "DPI-C" function void eu_dar_bus_on();
   import "DPI-C" function int eu_dar_map_read(input longint addr);
   import "DPI-C" function void eu_dar_err_read(input int pending);
   import "DPI-C" function void eu_dar_job_reads(
@@ -60,6 +61,7 @@
       if (!dar_knob_read) begin
         dar_watch     = eu_dpi_knob("dar_watch") != 0;
         dar_knob_read = 1'b1;
+        if (dar_watch) eu_dar_bus_on();
       end
       if (dar_watch) begin
         if (arvalid && arready) begin
@@ -96,13 +98,14 @@
   end
 
   // Reset once the knob's number of DAR map reads were accepted, with some
-  // still in flight. DESC_SIZE returns to 128.
+  // of them and some writes in flight. DESC_SIZE returns to 128.
   task automatic dar_reset_mid(input int phase);
     longint unsigned reads = longint'(eu_dpi_knob("reset_dar_reads"));
-    wait (dar_reads >= reads);
+    wait (dar_reads >= reads && dar_in_flight != 0 && u_mem.wr_outstanding != 0);
     $display("reset at cycle %0d after %0d DAR reads, %0d of them in flight, with %0d reads and %0d writes outstanding",
              cycle, dar_reads, dar_in_flight, u_mem.rd_outstanding, u_mem.wr_outstanding);
-    if (dar_in_flight == 0) fail("no DAR read in flight at the reset");
+    if (dar_in_flight == 0 || u_mem.wr_outstanding == 0)
+      fail("no DAR read or no write in flight at the reset");
     @(posedge clk);
     eu_dpi_note(phase, 0, NoteReset);
     reset_block(4);
