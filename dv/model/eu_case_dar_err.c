@@ -18,8 +18,10 @@ static int64_t acked_prefix(const job_t *j);
 /* Error placements of dar_err_sweep */
 #define DE_PLACE_MAX     16
 
-/* Abort sweep: every DE_SWEEP_EVERY-th cycle of the SWEEP_CM window */
-#define DE_SWEEP_EVERY   3
+/* Abort sweep: every DE_SWEEP_EVERY-th cycle of the first DE_SWEEP_SPAN of
+ * the SWEEP_CM window, which runs to past the completion write */
+#define DE_SWEEP_SPAN    900
+#define DE_SWEEP_EVERY   4
 #define DE_SWEEP_MIN_HITS 4
 
 /* Range-pass budget of dar_perf */
@@ -713,13 +715,25 @@ static int post_dar_abort_sweep(void) {
   return errors + de_check_reads();
 }
 
+/* A copy of the sweep job whose power map and records lie in fresh pages at
+ * the same page offsets, so that its bus traffic is classified as its own
+ * and every copy runs with the same timing. Job A's map is shared. */
+static eu_desc_t de_sweep_copy(const eu_desc_t *t) {
+  eu_desc_t d   = *t;
+  uint64_t  pm  = DE_WORD_BYTES * (uint64_t)t->range_start & ~15ull;
+  uint64_t  pms = (uint64_t)t->pm_row_stride * dsize(t) + 32;
+  d.pm_base     = (move_area((t->pm_base + pm) & EU_MEM_ADDR_MASK, pms, 1) - pm) & EU_MEM_ADDR_MASK;
+  d.rec_base    = move_area(t->rec_base, (uint64_t)rec_bytes(t) * (t->rec_limit + 1), 0);
+  return d;
+}
+
 /* Aborts every few cycles from before the first row read of a small DAR job
  * to past its completion write, each behind and ahead of a clean copy */
 static void case_dar_abort_sweep(void) {
   static uint32_t rec[16][4];
   memset(&W, 0, sizeof(W));
   memset(&E, 0, sizeof(E));
-  new_ring_sized(0, 2 * (SWEEP_CM_STEPS / DE_SWEEP_EVERY) + 8, EU_DESC_SIZE_LARGE);
+  new_ring_sized(0, 2 * (DE_SWEEP_SPAN / DE_SWEEP_EVERY) + 8, EU_DESC_SIZE_LARGE);
   eu_desc_t t = de_b_job(5, 301, 6);
   de_flag(&t, 2, 302);
   de_flag(&t, 2, 304);
@@ -732,16 +746,15 @@ static void case_dar_abort_sweep(void) {
   W.records = de_dry(&t, rec, 16).records;
   de_require(W.records == 4, "sweep job without its four records");
   add_step(&t, SWEEP_CLEAN, 0);
-  eu_desc_t d = t;
-  d.rec_base  = move_area(t.rec_base, (uint64_t)rec_bytes(&t) * (t.rec_limit + 1), 0);
+  eu_desc_t d = de_sweep_copy(&t);
   add_step(&d, SWEEP_CLEAN, 1);
-  for (unsigned i = 0; i < SWEEP_CM_STEPS; i += DE_SWEEP_EVERY) {
-    d.rec_base = move_area(t.rec_base, (uint64_t)rec_bytes(&t) * (t.rec_limit + 1), 0);
+  for (unsigned i = 0; i < DE_SWEEP_SPAN; i += DE_SWEEP_EVERY) {
+    d = de_sweep_copy(&t);
     add_step(&d, SWEEP_CLEAN, 0);
-    d.rec_base = move_area(t.rec_base, (uint64_t)rec_bytes(&t) * (t.rec_limit + 1), 0);
+    d = de_sweep_copy(&t);
     add_step(&d, SWEEP_CM, i);
   }
-  d.rec_base = move_area(t.rec_base, (uint64_t)rec_bytes(&t) * (t.rec_limit + 1), 0);
+  d = de_sweep_copy(&t);
   add_step(&d, SWEEP_CLEAN, 0);
   S.post = post_dar_abort_sweep;
   sweep_knobs();
