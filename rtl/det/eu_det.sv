@@ -26,6 +26,17 @@ module eu_det
     input  rd_rsv_t                                  rsv_i,
     input  logic                                     data_valid_i,
     input  rd_beat_t                                 data_i,
+    output logic                                     dar_req_valid_o,
+    input  logic                                     dar_req_ready_i,
+    output dar_req_t                                 dar_req_o,
+    input  logic                                     dar_cmd_valid_i,
+    output logic                                     dar_cmd_ready_o,
+    input  dar_cmd_t                                 dar_cmd_i,
+    output logic                                     dar_data_valid_o,
+    output rd_beat_t                                 dar_data_o,
+    input  logic                                     dar_res_valid_i,
+    output logic                                     dar_res_ready_o,
+    input  dar_res_t                                 dar_res_i,
     output logic                                     smp_valid_o,
     input  logic                                     smp_ready_i,
     output ang_smp_t                                 smp_o,
@@ -54,6 +65,7 @@ module eu_det
   // written, so every hold can take a gather behind it.
   localparam int unsigned QueueDepth = HoldBanks + 1;
   localparam int unsigned PlainDepth = 2;
+  localparam int unsigned FoldDepth = QueueDepth + 1;
   localparam int unsigned OutstandW = 7;
   localparam int unsigned OutstandMax = 62;
   localparam int unsigned WordBits = 32;
@@ -176,12 +188,18 @@ module eu_det
   logic                      gather_en;
   logic                      queue_ready;
   logic                      queue_push;
+  logic                      gat_valid;
+  logic                      gat_ready;
+  rd_cmd_t                   gat_cmd;
+  logic                      cur_ready;
+  logic                      dar_req_q;
+  logic                      dar_cmds_done_q;
 
-  assign gather_en   = cfg_i.snap_en || cfg_i.ang_en;
-  assign cur_free    = (cur_state_q == CurEmpty);
-  assign cmd_valid_o = (cur_state_q == CurIssue) && gather_en && queue_ready;
-  assign queue_push  = (cur_state_q == CurIssue) && queue_ready
-                     && (!gather_en || cmd_ready_i);
+  assign gather_en  = cfg_i.snap_en || cfg_i.ang_en;
+  assign cur_free   = (cur_state_q == CurEmpty);
+  assign cur_ready  = (cur_state_q == CurIssue) && queue_ready && !dar_req_q && dar_cmds_done_q;
+  assign gat_valid  = cur_ready && gather_en;
+  assign queue_push = cur_ready && (!gather_en || gat_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,14 +250,89 @@ module eu_det
   end
 
   always_comb begin
-    cmd_o           = '0;
-    cmd_o.addr      = gather_addr_q;
-    cmd_o.run_elems = RunElemW'(1);
-    cmd_o.runs1     = 10'(cfg_i.channels);
-    cmd_o.stride1   = cfg_i.dc_chan_stride;
-    cmd_o.runs2     = ChanCntW'(1);
-    cmd_o.gather    = 1'b1;
+    gat_cmd           = '0;
+    gat_cmd.addr      = gather_addr_q;
+    gat_cmd.run_elems = RunElemW'(1);
+    gat_cmd.runs1     = 10'(cfg_i.channels);
+    gat_cmd.stride1   = cfg_i.dc_chan_stride;
+    gat_cmd.runs2     = ChanCntW'(1);
+    gat_cmd.gather    = 1'b1;
   end
+
+  // ===========================================================================
+  // Ambiguity cells and reads
+  // ===========================================================================
+
+  // The record's cell goes to eu_dar as it enters the address stage. With a
+  // snapshot gather the record stays there until eu_dar's last command for it
+  // has gone, so the gather client sees its cell reads, then its gather, then
+  // the next record's reads. Without one, eu_dar's commands pass at any time.
+
+  logic dar_sel;
+  logic dar_cmd_take;
+
+  assign dar_req_valid_o     = dar_req_q;
+  assign dar_req_o.doppler   = cur_q.doppler;
+  assign dar_req_o.range_bin = cur_q.range_bin;
+  assign dar_sel             = cfg_i.dar_en && !(gather_en && dar_cmds_done_q);
+  assign dar_cmd_take        = dar_cmd_valid_i && dar_cmd_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dar_req_q       <= 1'b0;
+      dar_cmds_done_q <= 1'b1;
+    end else if (flush_i) begin
+      dar_req_q       <= 1'b0;
+      dar_cmds_done_q <= 1'b1;
+    end else if (new_record) begin
+      dar_req_q       <= cfg_i.dar_en;
+      dar_cmds_done_q <= !(cfg_i.dar_en && gather_en);
+    end else begin
+      if (dar_req_valid_o && dar_req_ready_i) begin
+        dar_req_q <= 1'b0;
+      end
+      if (dar_cmd_take && dar_cmd_i.last) begin
+        dar_cmds_done_q <= 1'b1;
+      end
+    end
+  end
+
+  logic dar_err;
+  logic share_busy;
+  logic snap_rsv_valid;
+  logic snap_rsv_ready;
+  logic snap_data_valid;
+
+  eu_det_share u_share (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .channels_i       (cfg_i.channels),
+      .dar_sel_i        (dar_sel),
+      .gat_valid_i      (gat_valid),
+      .gat_ready_o      (gat_ready),
+      .gat_cmd_i        (gat_cmd),
+      .dar_valid_i      (dar_cmd_valid_i),
+      .dar_ready_o      (dar_cmd_ready_o),
+      .dar_cmd_i        (dar_cmd_i.cmd),
+      .cmd_valid_o      (cmd_valid_o),
+      .cmd_ready_i      (cmd_ready_i),
+      .cmd_o            (cmd_o),
+      .rsv_valid_i      (rsv_valid_i),
+      .rsv_ready_o      (rsv_ready_o),
+      .rsv_i            (rsv_i),
+      .snap_rsv_valid_o (snap_rsv_valid),
+      .snap_rsv_ready_i (snap_rsv_ready),
+      .data_valid_i     (data_valid_i),
+      .data_last_i      (data_i.last),
+      .data_err_i       (data_i.err),
+      .snap_data_valid_o(snap_data_valid),
+      .dar_data_valid_o (dar_data_valid_o),
+      .dar_err_o        (dar_err),
+      .busy_o           (share_busy)
+  );
+
+  assign dar_data_o = data_i;
 
   // ===========================================================================
   // Record queue
@@ -252,8 +345,10 @@ module eu_det
   logic                            doppler_ready;
   logic [$clog2(QueueDepth+1)-1:0] queue_count;
 
-  assign queue_ready = fifo_ready
-                     && (cfg_i.ang_en ? doppler_ready : (32'(queue_count) < PlainDepth));
+  // Records wait in the queue for their ambiguity results, so a DAR job
+  // without angles queues as many as an angle job.
+  assign queue_ready = fifo_ready && (cfg_i.ang_en ? doppler_ready
+                                   : (32'(queue_count) < (cfg_i.dar_en ? QueueDepth : PlainDepth)));
 
   eu_fifo #(
       .Width($bits(rec_t)),
@@ -289,15 +384,48 @@ module eu_det
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .channels_i  (cfg_i.channels),
-      .rsv_valid_i (rsv_valid_i),
-      .rsv_ready_o (rsv_ready_o),
+      .rsv_valid_i (snap_rsv_valid),
+      .rsv_ready_o (snap_rsv_ready),
       .rsv_i       (rsv_i),
-      .data_valid_i(data_valid_i),
+      .data_valid_i(snap_data_valid),
       .data_i      (data_i),
       .out_valid_o (snap_valid),
       .out_ready_i (snap_pop),
       .out_o       (snap_beat),
       .busy_o      (snap_busy)
+  );
+
+  // ===========================================================================
+  // Ambiguity results
+  // ===========================================================================
+
+  logic                    stream_valid;
+  logic     [DarFoldW-1:0] stream_fold;
+  logic                    stream_done;
+  logic                    merge_valid;
+  dar_res_t                merge_res;
+  logic                    fold_busy;
+  logic                    fold_ready;
+
+  assign dar_res_ready_o = fold_ready && active_q;
+
+  eu_det_fold #(
+      .Depth(FoldDepth)
+  ) u_fold (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .ang_en_i      (cfg_i.ang_en),
+      .res_valid_i   (dar_res_valid_i && active_q),
+      .res_ready_o   (fold_ready),
+      .res_i         (dar_res_i),
+      .stream_valid_o(stream_valid),
+      .stream_o      (stream_fold),
+      .stream_done_i (stream_done && cfg_i.dar_en),
+      .merge_valid_o (merge_valid),
+      .merge_o       (merge_res),
+      .merge_pop_i   (head_pop && cfg_i.dar_en),
+      .busy_o        (fold_busy)
   );
 
   // ===========================================================================
@@ -322,6 +450,9 @@ module eu_det
       .rec_valid_i  (queue_push && cfg_i.ang_en),
       .rec_ready_o  (doppler_ready),
       .rec_doppler_i(cur_q.doppler),
+      .fold_valid_i (!cfg_i.dar_en || stream_valid),
+      .fold_i       (cfg_i.dar_en ? stream_fold : '0),
+      .rec_done_o   (stream_done),
       .beat_valid_i (snap_valid),
       .beat_ready_o (hold_pop),
       .beat_i       (snap_beat),
@@ -364,7 +495,9 @@ module eu_det
   logic      [OutstandW-1:0] outstanding_q;
   logic      [ AxiDataW-1:0] record;
   logic      [ AxiDataW-1:0] angle;
+  logic                      dar_ready;
 
+  assign dar_ready = !cfg_i.dar_en || merge_valid;
   assign snap_beats = WrBeatsW'((ChanCntW'(3) + cfg_i.channels) >> 2);
   assign snap_last = (beat_q == snap_beats - 1'b1);
   assign snap_ready = !cfg_i.ang_en || held_full;
@@ -397,7 +530,7 @@ module eu_det
     end else begin
       unique case (wr_state_q)
         WrIdle: begin
-          if (head_valid && !halt_q && 32'(outstanding_q) <= OutstandMax) begin
+          if (head_valid && dar_ready && !halt_q && 32'(outstanding_q) <= OutstandMax) begin
             if (!cfg_i.snap_en) begin
               wr_state_q <= WrRecCmd;
             end else if (snap_ready) begin
@@ -461,6 +594,11 @@ module eu_det
     record[2*WordBits+:WordBits]    = head.z[WordBits-1:0];
     record[3*WordBits+:ZW-WordBits] = head.z[ZW-1:WordBits];
     record[3*WordBits+16+:MarginW]  = head.margin;
+    if (cfg_i.dar_en) begin
+      record[RecDarFold+:DarFoldW] = merge_res.fold;
+      record[RecDarHit]            = merge_res.hit;
+      record[RecDarMulti]          = merge_res.multi;
+    end
   end
 
   // Angle words 4 to 7
@@ -556,7 +694,7 @@ module eu_det
           rec_count_q <= rec_count_q + 1'b1;
         end
       end
-      if (snap_stop && !flush_i) begin
+      if ((snap_stop || dar_err) && !flush_i) begin
         halt_q <= 1'b1;
       end
     end
@@ -572,7 +710,7 @@ module eu_det
                 && (outstanding_q == '0) && !halt_q && !hold_busy;
   assign done_o = finish;
   assign busy_o = active_q || !cur_free || head_valid || (wr_state_q != WrIdle) || snap_busy
-                || hold_busy;
+                || hold_busy || share_busy || fold_busy;
 
   cfg_t unused_cfg;
   logic unused_last;
@@ -596,7 +734,7 @@ module eu_det
   `EU_ASSERT(snap_beats_whole, snap_write_pop && !cfg_i.ang_en && snap_last |-> snap_beat.last)
   `EU_ASSERT(snap_beats_inner, snap_write_pop && !cfg_i.ang_en && !snap_last |-> !snap_beat.last)
   `EU_ASSERT(held_beats_match, held_pop |-> held_last == snap_last)
-  `EU_ASSERT(gather_only, cmd_valid_o |-> gather_en)
+  `EU_ASSERT(gather_only, cmd_valid_o |-> gather_en || cfg_i.dar_en)
   `EU_ASSERT_STABLE_HS(gather_stable, cmd_valid_o, cmd_ready_i || flush_i, cmd_o)
   `EU_ASSERT_STABLE_HS(wr_cmd_stable, wr_cmd_valid_o, wr_cmd_ready_i || flush_i, wr_cmd_o)
   `EU_ASSERT_STABLE_HS(wr_beat_stable, wr_beat_valid_o, wr_beat_ready_i || flush_i, wr_beat_o)
@@ -633,5 +771,51 @@ module eu_det
   `EU_ASSERT(snapshot_then_record, rec_cmd_take && cfg_i.snap_en |-> snap_issued_q)
   `EU_ASSERT(record_then_snapshot, snap_cmd_take |-> !snap_issued_q)
   `EU_ASSERT(snapshot_from_full_hold, snap_cmd_take && cfg_i.ang_en |-> held_full)
+
+  // Ambiguity resolution
+`ifndef SYNTHESIS
+  logic [RecLimitW-1:0] dar_reqs_q;
+  logic [RecLimitW-1:0] dar_lasts_q;
+  logic [RecLimitW-1:0] dar_results_q;
+  logic [RecLimitW-1:0] records_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dar_reqs_q    <= '0;
+      dar_lasts_q   <= '0;
+      dar_results_q <= '0;
+      records_q     <= '0;
+    end else if (flush_i || job_start_i) begin
+      dar_reqs_q    <= '0;
+      dar_lasts_q   <= '0;
+      dar_results_q <= '0;
+      records_q     <= '0;
+    end else begin
+      dar_reqs_q    <= dar_reqs_q + RecLimitW'(dar_req_valid_o && dar_req_ready_i);
+      dar_lasts_q   <= dar_lasts_q + RecLimitW'(dar_cmd_take && dar_cmd_i.last);
+      dar_results_q <= dar_results_q + RecLimitW'(dar_res_valid_i && dar_res_ready_o);
+      records_q     <= records_q + RecLimitW'(head_pop);
+    end
+  end
+`endif
+
+  `EU_ASSERT_KNOWN(dar_req_ready_known, dar_req_ready_i)
+  `EU_ASSERT_KNOWN(dar_cmd_valid_known, dar_cmd_valid_i)
+  `EU_ASSERT_KNOWN(dar_res_valid_known, dar_res_valid_i)
+  `EU_ASSERT_STABLE_HS(dar_req_stable, dar_req_valid_o, dar_req_ready_i || flush_i, dar_req_o)
+  `EU_ASSERT(dar_req_only_enabled, dar_req_valid_o |-> cfg_i.dar_en)
+  `EU_ASSERT(dar_cmd_only_enabled, dar_cmd_take |-> cfg_i.dar_en)
+  `EU_ASSERT(dar_beat_only_enabled, dar_data_valid_o |-> cfg_i.dar_en)
+  `EU_ASSERT(dar_result_only_enabled, dar_res_valid_i |-> cfg_i.dar_en)
+  `EU_ASSERT(dar_cmd_after_request, dar_cmd_take |-> dar_lasts_q < dar_reqs_q)
+  `EU_ASSERT(dar_cmd_of_current,
+             dar_cmd_take && gather_en |-> !cur_free && !dar_req_q && !dar_cmds_done_q)
+  `EU_ASSERT(gather_after_cells, gat_valid && cfg_i.dar_en |-> dar_lasts_q == dar_reqs_q)
+  `EU_ASSERT(dar_result_after_reads,
+             dar_res_valid_i && dar_res_ready_o |-> dar_results_q < dar_lasts_q)
+  `EU_ASSERT(record_after_fold, head_pop && cfg_i.dar_en |-> records_q < dar_results_q)
+  `EU_ASSERT(record_with_result, wr_cmd_valid_o && cfg_i.dar_en |-> merge_valid)
+  `EU_ASSERT(requests_per_record,
+             cfg_i.dar_en && active_q && !flush_i |-> dar_reqs_q + RecLimitW'(dar_req_q) == index_q)
 
 endmodule

@@ -18,6 +18,9 @@ module eu_det_hold
     input  logic                                      rec_valid_i,
     output logic                                      rec_ready_o,
     input  logic       [ DopplerW-1:0]                rec_doppler_i,
+    input  logic                                      fold_valid_i,
+    input  logic       [ DarFoldW-1:0]                fold_i,
+    output logic                                      rec_done_o,
     input  logic                                      beat_valid_i,
     output logic                                      beat_ready_o,
     input  snap_beat_t                                beat_i,
@@ -73,7 +76,9 @@ module eu_det_hold
   // goes to eu_ang and, with snapshots, into the hold being filled. The first
   // element of a record claims a hold, so a record waits here only when no
   // hold is free. A beat that carries a read error is never split, so its
-  // record never completes and the flush that follows clears it.
+  // record never completes and the flush that follows clears it. With DAR_EN
+  // a record's elements also wait for its fold, which eu_dar settles a few
+  // cycles after the record's last cell read returns.
 
   logic [   LaneW-1:0] lane_q;
   logic [   ChanW-1:0] chan_q;
@@ -86,6 +91,7 @@ module eu_det_hold
   logic                elem_last;
   logic                hold_free;
   logic                hold_ok;
+  logic                rec_ok;
   logic                smp_take;
   logic                claim;
   logic                release_hold;
@@ -96,16 +102,18 @@ module eu_det_hold
   assign elem_last     = beat_i.last && lane_last;
   assign hold_free     = (used_q != HoldCntW'(HoldBanks));
   assign hold_ok       = !snap_en_i || (loan_i && (chan_q != '0 || hold_free));
-  assign smp_valid_o   = ang_en_i && beat_valid_i && !beat_i.err && doppler_valid && hold_ok;
+  assign rec_ok        = doppler_valid && fold_valid_i;
+  assign smp_valid_o   = ang_en_i && beat_valid_i && !beat_i.err && rec_ok && hold_ok;
   assign smp_take      = smp_valid_o && smp_ready_i;
   assign claim         = smp_take && snap_en_i && (chan_q == '0);
   assign beat_ready_o  = smp_take && lane_last;
   assign doppler_pop   = smp_take && elem_last;
+  assign rec_done_o    = doppler_pop;
 
   assign smp_o.sample  = beat_i.data[ElemW*lane_q+:ElemW];
   assign smp_o.chan    = chan_q;
   assign smp_o.doppler = doppler;
-  assign smp_o.fold    = '0;
+  assign smp_o.fold    = fold_i;
   assign smp_o.last    = elem_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,7 +317,7 @@ module eu_det_hold
       we_q  <= '0;
     end else begin
       for (int unsigned bank = 0; bank < HoldBanks; bank++) begin
-        we_q[bank]  <= smp_take && snap_en_i && (fill_q == HoldIdxW'(bank));
+        we_q[bank] <= smp_take && snap_en_i && (fill_q == HoldIdxW'(bank));
         req_q[bank] <= (smp_take && snap_en_i && (fill_q == HoldIdxW'(bank))) ||
                        (read_d && (out_d == HoldIdxW'(bank)));
       end
@@ -334,9 +342,9 @@ module eu_det_hold
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [HoldIdxW-1:0] filling;
+  logic [ HoldIdxW-1:0] filling;
   logic [HoldBanks-1:0] read_banks;
-  logic                any_req;
+  logic                 any_req;
 
   assign filling    = out_q + HoldIdxW'(full_q);
   assign read_banks = req_q & ~we_q;

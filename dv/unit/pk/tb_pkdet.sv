@@ -19,7 +19,8 @@ module tb_pkdet;
     FaultRow,
     FaultAbort,
     FaultReset,
-    FaultHeldSnap
+    FaultHeldSnap,
+    FaultDar
   } fault_e;
 
   typedef struct {
@@ -47,6 +48,11 @@ module tb_pkdet;
     int unsigned ang_cap;
     int unsigned ang_stall;
     int unsigned loan_delay;
+    bit          dar;
+    int unsigned dar_cmds;
+    int unsigned dar_cap;
+    int unsigned dar_stall;
+    int unsigned dar_res_max;
   } case_t;
 
   // one expected estimator input
@@ -77,6 +83,13 @@ module tb_pkdet;
     longint unsigned addr;
   } ack_t;
 
+  // Cell reads of the ambiguity stand-in lie in their own region
+  localparam longint unsigned DarRegion = 64'h50_0000_0000;
+
+  function automatic bit is_dar_addr(longint unsigned addr);
+    return (addr >> 36) == (DarRegion >> 36);
+  endfunction
+
   // ===========================================================================
   // Read client model
   // ===========================================================================
@@ -93,6 +106,9 @@ module tb_pkdet;
     int              cmd_no;
     int              err_cmd;
     int              err_elem;
+    bit              err_addr_on;
+    longint unsigned err_addr;
+    bit              cur_dar;
     longint unsigned last_due;
     int unsigned     lat_min;
     int unsigned     lat_max;
@@ -111,9 +127,11 @@ module tb_pkdet;
 
     function void reset_job();
       clear();
-      cmd_no   = 0;
-      err_cmd  = -1;
-      err_elem = -1;
+      cmd_no      = 0;
+      err_cmd     = -1;
+      err_elem    = -1;
+      err_addr_on = 1'b0;
+      err_addr    = 0;
       lat_min  = 3;
       lat_max  = 40;
     endfunction
@@ -127,6 +145,7 @@ module tb_pkdet;
       longint unsigned limit;
       longint unsigned bend;
       c = cmds.pop_front();
+      cur_dar = is_dar_addr(longint'(c.addr));
       addrs.delete();
       brks.delete();
       bursts.delete();
@@ -162,6 +181,11 @@ module tb_pkdet;
       return active;
     endfunction
 
+    // The command being reserved is a cell read
+    function bit cell_read();
+      return active && cur_dar;
+    endfunction
+
     function void reserve(longint unsigned now);
       int unsigned     n;
       int unsigned     jitter;
@@ -177,7 +201,8 @@ module tb_pkdet;
         el.brk  = brks.pop_front();
         el.due  = due;
         el.last = (addrs.size() == 0);
-        el.err  = (cmd_no == err_cmd) && (int'(rsv_index + i) == err_elem);
+        el.err  = ((cmd_no == err_cmd) && (int'(rsv_index + i) == err_elem))
+                || (err_addr_on && el.addr == err_addr);
         elems.push_back(el);
       end
       rsv_index += n;
@@ -283,6 +308,18 @@ module tb_pkdet;
   bank_req_t [HoldBanks-1:0]                hold_req;
   logic      [HoldBanks-1:0][LoanWordW-1:0] hold_rdata;
 
+  logic                                     dar_req_valid;
+  logic                                     dar_req_ready;
+  dar_req_t                                 dar_req;
+  logic                                     dar_cmd_valid;
+  logic                                     dar_cmd_ready;
+  dar_cmd_t                                 dar_cmd;
+  logic                                     dar_data_valid;
+  rd_beat_t                                 dar_data;
+  logic                                     dar_res_valid;
+  logic                                     dar_res_ready;
+  dar_res_t                                 dar_res;
+
   eu_pk u_pk (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -328,6 +365,17 @@ module tb_pkdet;
       .rsv_i          (gat_rsv),
       .data_valid_i   (gat_data_valid),
       .data_i         (gat_data),
+      .dar_req_valid_o (dar_req_valid),
+      .dar_req_ready_i (dar_req_ready),
+      .dar_req_o       (dar_req),
+      .dar_cmd_valid_i (dar_cmd_valid),
+      .dar_cmd_ready_o (dar_cmd_ready),
+      .dar_cmd_i       (dar_cmd),
+      .dar_data_valid_o(dar_data_valid),
+      .dar_data_o      (dar_data),
+      .dar_res_valid_i (dar_res_valid),
+      .dar_res_ready_o (dar_res_ready),
+      .dar_res_i       (dar_res),
       .smp_valid_o    (smp_valid),
       .smp_ready_i    (smp_ready),
       .smp_o          (smp),
@@ -372,6 +420,7 @@ module tb_pkdet;
   int unsigned            exp_dropped;
   longint unsigned        exp_rows        [$];
   longint unsigned        exp_gather      [$];
+  rd_cmd_t                exp_client      [$];
   wcmd_t                  exp_wcmd        [$];
 
   // coverage of the checks
@@ -536,6 +585,7 @@ module tb_pkdet;
     exp_rec.delete();
     exp_rows.delete();
     exp_gather.delete();
+    exp_client.delete();
     exp_wcmd.delete();
     exp_dropped = 0;
     for (int unsigned k = 0; k < dsize; k++) begin
@@ -561,7 +611,7 @@ module tb_pkdet;
         continue;
       if (index < tc.rec_limit) begin
         exp_rec.push_back(exp_det[i]);
-        if (tc.snap || tc.ang) begin
+        if ((tc.snap || tc.ang) && !tc.dar) begin
           exp_gather.push_back(gather_addr(exp_det[i].range_bin, exp_det[i].doppler));
         end
         if (tc.snap) begin
@@ -763,6 +813,15 @@ module tb_pkdet;
           want.runs1     = 10'd1;
           want.runs2     = ChanCntW'(1);
         end
+      end else if (tc.dar) begin
+        // Cell reads of record i, its gather, then record i+1
+        if (exp_client.size() == 0) begin
+          fail($sformatf("gather client command beyond the expected ones"));
+        end else begin
+          want = exp_client.pop_front();
+          if (is_dar_addr(longint'(want.addr))) dar_cmds_checked++;
+          else interleave_checked++;
+        end
       end else begin
         if (exp_gather.size() == 0) begin
           fail($sformatf("gather beyond the expected records"));
@@ -801,6 +860,9 @@ module tb_pkdet;
       if (!m.busy() && m.cmds.size() > 0) begin
         m.expand();
       end
+    end
+    if (rsv_valid_q && !rsv_ready_i && m.cell_read()) begin
+      fail($sformatf("cell read reservation not granted at once"));
     end
     if (!rsv_valid_d && m.busy() && m.elems.size() < 128 && coin(100 - tc.stall)) begin
       rsv_valid_d = 1'b1;
@@ -1037,6 +1099,18 @@ module tb_pkdet;
                  ));
           end
           samples_checked++;
+              if (!tc.dar && smp.fold != '0) begin
+            fail($sformatf("record %0d element %0d: fold %0d without DAR_EN", ang_rec, ang_chan,
+                           smp.fold));
+          end else if (tc.dar && dar_res_taken <= ang_rec) begin
+            fail($sformatf("record %0d element %0d sent before its fold was known", ang_rec,
+                           ang_chan));
+          end else if (tc.dar && 4'(smp.fold) != 4'(dar_res_of(ang_rec).fold)) begin
+            fail($sformatf("record %0d element %0d: fold %h, want %h", ang_rec, ang_chan,
+                           4'(smp.fold), 4'(dar_res_of(ang_rec).fold)));
+          end else if (tc.dar && ang_chan == 0) begin
+            dar_held_checked++;
+          end
         end
         if (ang_chan == tc.chan - 1) begin
           p.rec = ang_rec;
@@ -1063,6 +1137,182 @@ module tb_pkdet;
         res       <= res_of(p.rec);
       end
       smp_ready <= (ang_rec - res_taken < tc.ang_cap) && coin(100 - tc.ang_stall);
+    end
+  end
+
+  // ===========================================================================
+  // Ambiguity unit stand-in
+  // ===========================================================================
+
+  // Takes each record's cell in order, checks it, and plans one to dar_cmds
+  // read commands of one to three cells for it, the last one marked. The
+  // plan goes into the expected order of the gather client together with the
+  // record's own gather. Every beat routed here is checked against the
+  // oldest command issued, and the record's result follows its last beat
+  // after a random delay, in order. It holds at most dar_cap records from
+  // their cell to the result eu_det takes.
+
+  typedef struct {
+    int unsigned     rec;
+    longint unsigned addr [3];
+    int unsigned     cells;
+    bit              last;
+  } dar_read_t;
+
+  dar_cmd_t               dar_issue       [$];
+  dar_read_t              dar_plan        [$];
+  dar_read_t              dar_wait        [$];
+  pending_t               dar_res_q       [$];
+  int unsigned            dar_reqs;
+  int unsigned            dar_res_taken;
+  longint unsigned        dar_last_due;
+  logic            [31:0] dar_salt;
+  int unsigned            dar_cmds_checked;
+  int unsigned            dar_beats_checked;
+  int unsigned            dar_results_sent;
+  int unsigned            interleave_checked;
+  int unsigned            dar_jobs;
+  int unsigned            dar_held_checked;
+
+  function automatic dar_res_t dar_res_of(int unsigned j);
+    logic [7:0] h;
+    dar_res_t   r;
+    h       = 8'(mix({dar_salt, j} ^ 64'h5));
+    r.hit   = h[0] | h[1];
+    r.multi = r.hit & h[2] & !h[3];
+    r.fold  = r.hit ? h[7:4] : '0;
+    return r;
+  endfunction
+
+  task automatic plan_dar(int unsigned j);
+    int unsigned     count;
+    dar_cmd_t        c;
+    dar_read_t       rd;
+    longint unsigned base;
+    count = 1 + rand_below(tc.dar_cmds);
+    for (int unsigned n = 0; n < count; n++) begin
+      base              = DarRegion + 64'h100_0000 * (longint'(j) % 64) + 64'h1_0000 * longint'(n)
+                        + 4 * longint'(rand_below(4096));
+      c                 = '0;
+      c.cmd.addr        = AxiAddrW'(base);
+      c.cmd.run_elems   = RunElemW'(1);
+      c.cmd.runs1       = 10'(1 + rand_below(3));
+      c.cmd.stride1     = StrideW'(16 * (1 + rand_below(64)));
+      c.cmd.runs2       = ChanCntW'(1);
+      c.cmd.gather      = 1'b1;
+      c.last            = (n == count - 1);
+      rd.rec            = j;
+      rd.cells          = int'(c.cmd.runs1);
+      rd.last           = c.last;
+      for (int unsigned e = 0; e < 3; e++) begin
+        rd.addr[e] = (base + longint'(e) * c.cmd.stride1) & AddrMask;
+      end
+      dar_issue.push_back(c);
+      dar_plan.push_back(rd);
+      exp_client.push_back(c.cmd);
+      if (tc.fault == FaultDar && j == tc.fault_at && n == count - 1) begin
+        gat_model.err_addr_on = 1'b1;
+        gat_model.err_addr    = rd.addr[rd.cells-1];
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    rd_cmd_t   g;
+    dar_read_t rd;
+    pending_t  p;
+    int unsigned j;
+    if (!rst_n || flush || !running || !tc.dar) begin
+      dar_issue.delete();
+      dar_plan.delete();
+      dar_wait.delete();
+      dar_res_q.delete();
+      dar_reqs      = 0;
+      dar_res_taken = 0;
+      dar_last_due  = 0;
+      dar_req_ready <= 1'b0;
+      dar_cmd_valid <= 1'b0;
+      dar_cmd       <= '0;
+      dar_res_valid <= 1'b0;
+      dar_res       <= '0;
+    end else begin
+      // Record cells
+      if (dar_req_valid && dar_req_ready) begin
+        j = dar_reqs;
+        if (j >= exp_rec.size()) begin
+          fail($sformatf("cell of record %0d beyond the expected records", j));
+        end else if (dar_req.doppler != exp_rec[j].doppler
+                     || dar_req.range_bin != exp_rec[j].range_bin) begin
+          fail($sformatf("cell of record %0d: got k %0d r %0d, want k %0d r %0d", j,
+                         dar_req.doppler, dar_req.range_bin, exp_rec[j].doppler,
+                         exp_rec[j].range_bin));
+        end
+        plan_dar(j);
+        if (tc.snap || tc.ang) begin
+          g           = '0;
+          g.addr      = AxiAddrW'(gather_addr(exp_rec[j].range_bin, exp_rec[j].doppler));
+          g.run_elems = RunElemW'(1);
+          g.runs1     = 10'(tc.chan);
+          g.stride1   = cfg.dc_chan_stride;
+          g.runs2     = ChanCntW'(1);
+          g.gather    = 1'b1;
+          exp_client.push_back(g);
+        end
+        dar_reqs++;
+      end
+
+      // Commands, held until taken
+      if (dar_cmd_valid && dar_cmd_ready) begin
+        void'(dar_issue.pop_front());
+        dar_wait.push_back(dar_plan.pop_front());
+      end
+      if (!dar_cmd_valid || dar_cmd_ready) begin
+        if (dar_issue.size() > 0 && coin(100 - tc.dar_stall)) begin
+          dar_cmd_valid <= 1'b1;
+          dar_cmd       <= dar_issue[0];
+        end else begin
+          dar_cmd_valid <= 1'b0;
+        end
+      end
+
+      // Beats, taken the cycle they arrive
+      if (dar_data_valid) begin
+        if (dar_wait.size() == 0) begin
+          fail($sformatf("cell beat without a cell command"));
+        end else begin
+          rd = dar_wait.pop_front();
+          if (!dar_data.last || dar_data.mask != 4'((1 << rd.cells) - 1)) begin
+            fail($sformatf("cell beat of record %0d: last %0b mask %b, want %0d cells", rd.rec,
+                           dar_data.last, dar_data.mask, rd.cells));
+          end
+          for (int unsigned e = 0; e < rd.cells; e++) begin
+            if (!dar_data.err && dar_data.data[32*e+:32] != dc_value(rd.addr[e])) begin
+              fail($sformatf("cell beat of record %0d element %0d: got %h, want %h", rd.rec, e,
+                             dar_data.data[32*e+:32], dc_value(rd.addr[e])));
+            end
+          end
+          dar_beats_checked++;
+          if (rd.last) begin
+            p.rec = rd.rec;
+            p.due = now + longint'(rand_below(tc.dar_res_max + 1));
+            if (p.due < dar_last_due) p.due = dar_last_due;
+            dar_last_due = p.due;
+            dar_res_q.push_back(p);
+          end
+        end
+      end
+
+      // Results, in order
+      if (dar_res_valid && dar_res_ready) begin
+        dar_res_taken++;
+        dar_results_sent++;
+        dar_res_valid <= 1'b0;
+      end else if (!dar_res_valid && dar_res_q.size() > 0 && dar_res_q[0].due <= now) begin
+        p = dar_res_q.pop_front();
+        dar_res_valid <= 1'b1;
+        dar_res       <= dar_res_of(p.rec);
+      end
+      dar_req_ready <= (dar_reqs - dar_res_taken < tc.dar_cap) && coin(100 - tc.dar_stall);
     end
   end
 
@@ -1158,6 +1408,11 @@ module tb_pkdet;
     int unsigned             offset;
     for (int unsigned i = 0; i < count && i < exp_rec.size(); i++) begin
       rec = record_of(exp_rec[i]);
+      if (tc.dar) begin
+        rec[13:10] = dar_res_of(i).fold;
+        rec[14]    = dar_res_of(i).hit;
+        rec[15]    = dar_res_of(i).multi;
+      end
       for (int b = 0; b < 16; b++) want[rec_addr(i)+longint'(b)] = rec[8*b+:8];
       if (tc.ang) begin
         if (i >= res_log.size()) begin
@@ -1258,6 +1513,7 @@ module tb_pkdet;
     cfg.snap_base       = 40'h30_0000_0000 + AxiAddrW'(16 * rand_below(4096));
     cfg.snap_stride     = ((4 * tc.chan + 15) / 16) * 16 + 16 * ($urandom % 2);
     cfg.ang_en          = tc.ang;
+    cfg.dar_en          = tc.dar;
 
     for (int unsigned k = 0; k < dsize; k++) begin
       for (int unsigned r = 0; r < tc.range_count; r++) begin
@@ -1272,9 +1528,17 @@ module tb_pkdet;
     row_model.lat_max = 40 + tc.stall;
     gat_model.lat_min = 3;
     gat_model.lat_max = 60;
-    if (tc.fault == FaultGather) begin
+    if (tc.fault == FaultGather && !tc.dar) begin
       gat_model.err_cmd  = int'(tc.fault_at);
       gat_model.err_elem = int'(tc.fault_at % tc.chan);
+    end
+    // Cell reads come between the gathers, so the failing element is named
+    // by its address
+    if (tc.fault == FaultGather && tc.dar && tc.fault_at < exp_rec.size()) begin
+      gat_model.err_addr_on = 1'b1;
+      gat_model.err_addr = (gather_addr(exp_rec[tc.fault_at].range_bin,
+                                        exp_rec[tc.fault_at].doppler)
+                            + longint'(tc.fault_at) % longint'(tc.chan) * cfg.dc_chan_stride) & AddrMask;
     end
     if (tc.fault == FaultRow) begin
       row_model.err_cmd  = int'(tc.fault_at);
@@ -1289,6 +1553,7 @@ module tb_pkdet;
     holds_max = 0;
     bp_cycles = 0;
     if (tc.ang) res_salt = $urandom;
+    if (tc.dar) dar_salt = $urandom;
   endtask
 
   always @(posedge clk) begin
@@ -1342,7 +1607,8 @@ module tb_pkdet;
       rst_n <= 1'b0;
       repeat (3) @(posedge clk);
       if (pk_busy || det_busy || row_cmd_valid || gat_cmd_valid || wr_cmd_valid
-          || wr_beat_valid || det_valid || cfe_valid || smp_valid || res_ready) begin
+          || wr_beat_valid || det_valid || cfe_valid || smp_valid || res_ready || dar_req_valid
+          || dar_cmd_ready || dar_data_valid || dar_res_ready) begin
         fail($sformatf("%s: outputs active in reset", name));
       end
       for (int b = 0; b < HoldBanks; b++) begin
@@ -1377,6 +1643,9 @@ module tb_pkdet;
       end
       check_records(int'(rec_count), 1'b0);
       if (tc.fault == FaultHeldSnap) check_held(name);
+      if (tc.fault == FaultDar && rec_count > RecLimitW'(tc.fault_at)) begin
+        fail($sformatf("%s: record %0d counted after its cell read failed", name, tc.fault_at));
+      end
       faults_done++;
       loan_on = 1'b0;
       running <= 1'b0;
@@ -1395,7 +1664,8 @@ module tb_pkdet;
     if (ack_q.size() != 0 || wr_active) begin
       fail($sformatf("%s: done before every write was acknowledged", name));
     end
-    if (exp_rows.size() != 0 || exp_gather.size() != 0 || exp_wcmd.size() != 0) begin
+    if (exp_rows.size() != 0 || exp_gather.size() != 0 || exp_wcmd.size() != 0
+        || exp_client.size() != 0) begin
       fail($sformatf(
            "%s: %0d rows, %0d gathers, %0d writes missing",
            name,
@@ -1423,6 +1693,16 @@ module tb_pkdet;
     end
     check_records(exp_rec.size(), 1'b1);
     if (tc.ang) check_angle(name);
+    if (tc.dar) begin
+      if (dar_reqs != exp_rec.size() || dar_res_taken != exp_rec.size() || dar_issue.size() != 0
+          || dar_wait.size() != 0 || dar_res_q.size() != 0) begin
+        fail($sformatf(
+             "%s: %0d cells and %0d results taken, %0d commands, %0d beats, %0d results left, want %0d",
+             name, dar_reqs, dar_res_taken, dar_issue.size(), dar_wait.size(), dar_res_q.size(),
+             exp_rec.size()));
+      end
+      dar_jobs++;
+    end
     jobs_done++;
     loan_on = 1'b0;
     running <= 1'b0;
@@ -1502,6 +1782,11 @@ module tb_pkdet;
     c.ang_cap     = 3;
     c.ang_stall   = 0;
     c.loan_delay  = 0;
+    c.dar         = 1'b0;
+    c.dar_cmds    = 4;
+    c.dar_cap     = 3;
+    c.dar_stall   = 0;
+    c.dar_res_max = 20;
     return c;
   endfunction
 
@@ -1515,6 +1800,17 @@ module tb_pkdet;
     c.ang_stall = $urandom % 70;
     c.chan      = coin(20) ? 1 + $urandom % 256 : 1 + $urandom % 24;
     c.rec_limit = coin(50) ? $urandom % 40 : 60;
+    return c;
+  endfunction
+
+  function automatic case_t dar_case();
+    case_t c;
+    c             = coin(50) ? angle_case() : random_case();
+    c.dar         = 1'b1;
+    c.dar_cmds    = coin(30) ? 17 : 1 + $urandom % 6;
+    c.dar_cap     = 1 + $urandom % 6;
+    c.dar_stall   = $urandom % 50;
+    c.dar_res_max = coin(30) ? 400 : $urandom % 40;
     return c;
   endfunction
 
@@ -1563,6 +1859,12 @@ module tb_pkdet;
     held_checked    = 0;
     samples_checked = 0;
     results_sent    = 0;
+    dar_cmds_checked   = 0;
+    dar_beats_checked  = 0;
+    dar_results_sent   = 0;
+    interleave_checked = 0;
+    dar_jobs           = 0;
+    dar_held_checked   = 0;
     loan_on         = 1'b0;
     loan_at         = 0;
     row_model       = new();
@@ -1786,6 +2088,103 @@ module tb_pkdet;
       run_case($sformatf("ang-after-%0d", i));
     end
 
+    // Ambiguity resolution: cell reads ahead of each gather, results merged
+    tc     = base_case();
+    tc.dar = 1'b1;
+    run_case("dar-snap");
+
+    tc      = base_case();
+    tc.dar  = 1'b1;
+    tc.snap = 1'b0;
+    run_case("dar-only");
+
+    tc             = base_case();
+    tc.dar         = 1'b1;
+    tc.snap        = 1'b0;
+    tc.dar_cmds    = 17;
+    tc.dar_cap     = 6;
+    tc.dar_res_max = 300;
+    tc.stall       = 0;
+    tc.level       = 5;
+    run_case("dar-ahead");
+
+    tc             = base_case();
+    tc.dar         = 1'b1;
+    tc.ang         = 1'b1;
+    tc.res_max     = 300;
+    tc.dar_res_max = 200;
+    run_case("dar-ang-snap");
+
+    tc             = base_case();
+    tc.dar         = 1'b1;
+    tc.ang         = 1'b1;
+    tc.snap        = 1'b0;
+    tc.chan        = 13;
+    tc.res_min     = 100;
+    tc.res_max     = 900;
+    tc.dar_cmds    = 17;
+    tc.dar_res_max = 400;
+    run_case("dar-ang-only");
+
+    // All holds full with cell reads ahead
+    tc             = base_case();
+    tc.dar         = 1'b1;
+    tc.ang         = 1'b1;
+    tc.chan        = 9;
+    tc.stall       = 0;
+    tc.rec_limit   = 16;
+    tc.res_min     = 2500;
+    tc.res_max     = 3000;
+    tc.ang_cap     = 8;
+    tc.dar_cap     = 6;
+    tc.dar_cmds    = 8;
+    run_case("dar-ang-holds");
+
+    tc           = base_case();
+    tc.dar       = 1'b1;
+    tc.log2d     = 6;
+    tc.rec_limit = 7;
+    tc.dar_cap   = 1;
+    run_case("dar-limit");
+
+    for (int i = 0; i < 12; i++) begin
+      tc = dar_case();
+      run_case($sformatf("dar-random-%0d", i));
+    end
+
+    for (int i = 0; i < 12; i++) begin
+      c = dar_case();
+      c.rec_limit = 100000;
+      c.rep_start = c.range_start;
+      c.rep_count = c.range_count;
+      c.power_max = 3;
+      c.level = 3;
+      c.res_max = c.res_min + $urandom % 300;
+      c.fault = (i % 6 == 5) ? FaultDar : fault_e'(1 + i % 6);
+      c.snap = (c.fault == FaultGather) ? 1'b1 : c.snap;
+      c.fault_at    = (c.fault == FaultRow) ? $urandom % 20
+                    : (c.fault == FaultAbort || c.fault == FaultReset) ? 200 + $urandom % 3000
+                    : (c.fault == FaultDar) ? $urandom % 8
+                    : 1 + $urandom % 12;
+      tc = c;
+      run_case($sformatf("dar-fault-%0d", i));
+      tc = dar_case();
+      run_case($sformatf("dar-after-%0d", i));
+    end
+
+    for (int i = 0; i < 4; i++) begin
+      c = dar_case();
+      c.rec_limit = 100000;
+      c.rep_start = c.range_start;
+      c.rep_count = c.range_count;
+      c.power_max = 3;
+      c.level = 3;
+      c.fault = FaultDar;
+      c.fault_at = 1 + $urandom % 10;
+      tc = c;
+      run_case($sformatf("dar-cell-error-%0d", i));
+    end
+
     // Release 1.0 job after the angle jobs
     tc = random_case();
     run_case("plain-after");
@@ -1804,6 +2203,14 @@ module tb_pkdet;
     if (ang_jobs < 20 || samples_checked < 5000 || holds_full_jobs == 0 || bp_jobs == 0
         || held_checked != 3) begin
       fail($sformatf("too little of the angle path was checked"));
+    end
+    $display(
+        "%0d DAR jobs, %0d cell commands, %0d cell beats, %0d results, %0d gathers after cell reads, %0d records held for their fold",
+        dar_jobs, dar_cmds_checked, dar_beats_checked, dar_results_sent, interleave_checked,
+        dar_held_checked);
+    if (dar_jobs < 20 || dar_cmds_checked < 2000 || interleave_checked < 200
+        || dar_held_checked < 100) begin
+      fail($sformatf("too little of the ambiguity path was checked"));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
