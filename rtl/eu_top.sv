@@ -107,6 +107,7 @@ module eu_top
   logic                  thr_busy;
   logic                  pk_busy;
   logic                  det_busy;
+  logic                  dar_busy;
 
   // ===========================================================================
   // Angle estimation and the lent accumulator banks
@@ -244,7 +245,7 @@ module eu_top
   assign nci_cfe_ready = ~range_pass & cfe_in_ready;
 
   assign units_idle = rd_idle & wr_idle & ~ct_busy & ~fft_busy & ~nci_busy & ~cfe_busy
-                    & ~cm_busy & ~thr_busy & ~pk_busy & ~det_busy & ~ang_busy;
+                    & ~cm_busy & ~thr_busy & ~pk_busy & ~det_busy & ~ang_busy & ~dar_busy;
 
   // eu_cm can hold map words that eu_wr has not taken yet. units_idle covers
   // them for the drains, and only eu_job's assertions read this.
@@ -706,6 +707,18 @@ module eu_top
   // Detection records and snapshots
   // ===========================================================================
 
+  logic      dar_req_valid;
+  logic      dar_req_ready;
+  dar_req_t  dar_req;
+  logic      dar_cmd_valid;
+  logic      dar_cmd_ready;
+  dar_cmd_t  dar_cmd;
+  logic      dar_data_valid;
+  rd_beat_t  dar_data;
+  logic      dar_res_valid;
+  logic      dar_res_ready;
+  dar_res_t  dar_res;
+
   eu_det u_det (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -725,6 +738,17 @@ module eu_top
     .rsv_i            (rd_rsv[RdGather]),
     .data_valid_i     (rd_data_valid[RdGather]),
     .data_i           (rd_data),
+    .dar_req_valid_o  (dar_req_valid),
+    .dar_req_ready_i  (dar_req_ready),
+    .dar_req_o        (dar_req),
+    .dar_cmd_valid_i  (dar_cmd_valid),
+    .dar_cmd_ready_o  (dar_cmd_ready),
+    .dar_cmd_i        (dar_cmd),
+    .dar_data_valid_o (dar_data_valid),
+    .dar_data_o       (dar_data),
+    .dar_res_valid_i  (dar_res_valid),
+    .dar_res_ready_o  (dar_res_ready),
+    .dar_res_i        (dar_res),
     .smp_valid_o      (smp_valid),
     .smp_ready_i      (smp_ready),
     .smp_o            (smp),
@@ -746,6 +770,32 @@ module eu_top
     .dropped_o        (dropped),
     .overflow_o       (overflow),
     .busy_o           (det_busy)
+  );
+
+  // ===========================================================================
+  // Doppler ambiguity resolution
+  // ===========================================================================
+
+  // Its cell reads go through eu_det's gather client, in record order with
+  // the snapshot gathers.
+  eu_dar u_dar (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg),
+    .start_i          (rng_start),
+    .flush_i          (flush),
+    .req_valid_i      (dar_req_valid),
+    .req_ready_o      (dar_req_ready),
+    .req_i            (dar_req),
+    .cmd_valid_o      (dar_cmd_valid),
+    .cmd_ready_i      (dar_cmd_ready),
+    .cmd_o            (dar_cmd),
+    .data_valid_i     (dar_data_valid),
+    .data_i           (dar_data),
+    .res_valid_o      (dar_res_valid),
+    .res_ready_i      (dar_res_ready),
+    .res_o            (dar_res),
+    .busy_o           (dar_busy)
   );
 
   // ===========================================================================

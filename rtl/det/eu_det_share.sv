@@ -73,14 +73,14 @@ module eu_det_share
   // A reservation belongs to the oldest command not yet fully reserved.
   // eu_dar takes every beat, so its reservations are granted at once.
 
-  logic                      rsv_head_valid;
-  rsv_owner_t                rsv_head;
-  logic                      rsv_take;
-  logic                      rsv_done;
-  logic       [ChanCntW-1:0] rsv_elems_q;
-  logic       [ChanCntW-1:0] rsv_elems_next;
-  logic       [ChanCntW-1:0] rsv_total;
-  logic       [         1:0] rsv_count;
+  logic                                rsv_head_valid;
+  rsv_owner_t                          rsv_head;
+  logic                                rsv_take;
+  logic                                rsv_done;
+  logic       [          ChanCntW-1:0] rsv_elems_q;
+  logic       [          ChanCntW-1:0] rsv_elems_next;
+  logic       [          ChanCntW-1:0] rsv_total;
+  logic       [$clog2(RsvDepth+1)-1:0] rsv_count;
 
   assign rsv_total        = rsv_head.dar ? ChanCntW'(rsv_head.cells) : channels_i;
   assign rsv_elems_next   = rsv_elems_q + ChanCntW'(rsv_i.elems);
@@ -150,7 +150,7 @@ module eu_det_share
   assign busy_o = data_head_valid;
 
   logic unused_gather;
-  assign unused_gather = ^{gat_cmd_i.gather, rsv_count};
+  assign unused_gather = ^{gat_cmd_i.gather, rsv_count, owner_count};
 
   // ===========================================================================
   // Assertions
