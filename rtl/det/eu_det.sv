@@ -817,5 +817,8 @@ module eu_det
   `EU_ASSERT(record_with_result, wr_cmd_valid_o && cfg_i.dar_en |-> merge_valid)
   `EU_ASSERT(requests_per_record,
              cfg_i.dar_en && active_q && !flush_i |-> dar_reqs_q + RecLimitW'(dar_req_q) == index_q)
+  `EU_COVER(cells_read_ahead, dar_cmd_take && head_valid)
+  `EU_COVER(record_waits_for_fold, (wr_state_q == WrIdle) && head_valid && !dar_ready && !halt_q)
+  `EU_COVER(sample_waits_for_fold, cfg_i.ang_en && cfg_i.dar_en && snap_valid && !stream_valid)
 
 endmodule
