@@ -16,7 +16,7 @@ rtl/common/eu_rr_arb.sv
 -f rtl/thr/thr.f
 -f rtl/pk/pk.f
 -f rtl/det/det.f
--f rtl/dar/dar.f
 -f rtl/ang/ang.f
 -f rtl/cm/cm.f
+-f rtl/dar/dar.f
 rtl/eu_top.sv
