@@ -1362,6 +1362,7 @@ static void case_abort_err(void) {
 #include "eu_case_cm.c"
 #include "eu_case_cm_stress.c"
 #include "eu_case_cm_close.c"
+#include "eu_case_dar.c"
 
 typedef struct {
   const char *name;
@@ -1410,7 +1411,12 @@ static const case_entry_t cases[] = {
     {"cm_false_alarm", case_cm_false_alarm}, {"cm_random", case_cm_random},
     {"cm_stall", case_cm_stall},           {"cm_stall_snap", case_cm_stall_snap},
     {"cm_stall_err", case_cm_stall_err},   {"cm_stall_rows", case_cm_stall_rows},
-    {"cm_err_sweep", case_cm_err_sweep},   {"cm_comb_odd", case_cm_comb_odd}, {"dc_drain", case_dc_drain}};
+    {"cm_err_sweep", case_cm_err_sweep},   {"cm_comb_odd", case_cm_comb_odd}, {"dc_drain", case_dc_drain},
+    {"dar_folds", case_dar_folds},         {"dar_ratio", case_dar_ratio},
+    {"dar_wrap", case_dar_wrap},           {"dar_hits", case_dar_hits},
+    {"dar_features", case_dar_features},   {"dar_ang12", case_dar_ang12},
+    {"dar_limit", case_dar_limit},         {"dar_slices", case_dar_slices},
+    {"dar_scale", case_dar_scale},         {"dar_random", case_dar_random}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

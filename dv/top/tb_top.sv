@@ -1237,6 +1237,7 @@ module tb_top
   `include "tb_cm.svh"
   `include "tb_cm_stress.svh"
   `include "tb_cm_close.svh"
+  `include "tb_dar.svh"
 
   // ===========================================================================
   // Register checks

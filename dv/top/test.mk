@@ -14,7 +14,7 @@ MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h dv/model/eu_case_corn
                 dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c \
                 dv/model/eu_case_sweep.c dv/model/eu_case_ang.c \
                 dv/model/eu_case_ring4k.c dv/model/eu_case_ang_abort.c dv/model/eu_case_cm.c \
-                dv/model/eu_case_cm_stress.c dv/model/eu_case_cm_close.c
+                dv/model/eu_case_cm_stress.c dv/model/eu_case_cm_close.c dv/model/eu_case_dar.c
 MODEL_CFLAGS := -O2 -Wall -Wextra -Iinclude -Idv/model
 TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
 
@@ -30,7 +30,7 @@ TOP_BUILD_FLAGS  ?= -j 3 -MAKEFLAGS OPT_FAST=$(TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(
                     -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW)
 
 TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh dv/top/tb_sweep.svh dv/top/tb_ring4k.svh \
-                    dv/top/tb_ang_abort.svh dv/top/tb_cm.svh dv/top/tb_cm_stress.svh dv/top/tb_cm_close.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
+                    dv/top/tb_ang_abort.svh dv/top/tb_cm.svh dv/top/tb_cm_stress.svh dv/top/tb_cm_close.svh dv/top/tb_dar.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
                 $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null) \
                 $(VERIF_RTL_F)
 
@@ -193,6 +193,33 @@ $(addprefix top_cm_random_,$(CM_RANDOM_SEEDS)): top_cm_random_%: $(VERIF_OBJ)/Vt
 
 list-cm-tests:
 	@echo $(CM_TESTS) $(CM_BUDGET_TESTS)
+
+# =============================================================================
+# Doppler ambiguity resolution
+# =============================================================================
+
+# Rings of 256-byte descriptors in which job A leaves its power map and job B
+# resolves its folds against it, each job compared with the model. The random
+# rings are the clutter-map rings with DAR fields drawn as well.
+TOP_DAR_TESTS    := dar_folds dar_ratio dar_wrap dar_hits dar_features dar_ang12 dar_limit \
+                    dar_slices dar_scale
+DAR_RANDOM_SEEDS := 1 2
+DAR_TESTS        := $(addprefix top_,$(TOP_DAR_TESTS)) $(addprefix top_dar_random_,$(DAR_RANDOM_SEEDS))
+
+.PHONY: $(DAR_TESTS) list-dar-tests
+
+TESTS += $(DAR_TESTS)
+
+$(addprefix top_,$(TOP_DAR_TESTS)): top_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)
+
+$(addprefix top_dar_random_,$(DAR_RANDOM_SEEDS)): top_dar_random_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=dar_random +SEED=$* \
+	  +verilator+seed+$* +verilator+rand+reset+2 $(COV_RUN)
+
+list-dar-tests:
+	@echo $(DAR_TESTS)
 
 # =============================================================================
 # Frame job, outside the test command
