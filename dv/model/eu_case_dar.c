@@ -4,13 +4,10 @@
 
 /* This file is compiled as part of eu_case.c, whose case state it shares. */
 
-#ifndef EU_CTRL_DAR_EN
-#define EU_CTRL_DAR_EN (1u << 27)
-#endif
-#define DAR_REC_FOLD(w0)  ((int)(((w0) >> 10) & 0xFu) - (int)(((w0) >> 10) & 0x8u) * 2)
-#define DAR_REC_HIT(w0)   (((w0) >> 14) & 1u)
-#define DAR_REC_MULTI(w0) (((w0) >> 15) & 1u)
-#define DAR_REC_BITS      0xFC00u
+#define DAR_REC_FOLD(w0)  ((int)EU_REC_DAR_FOLD(w0))
+#define DAR_REC_HIT(w0)   (((w0) & EU_REC_DAR_HIT) != 0)
+#define DAR_REC_MULTI(w0) (((w0) & EU_REC_DAR_MULTI) != 0)
+#define DAR_REC_BITS      (0xFu << 10 | EU_REC_DAR_HIT | EU_REC_DAR_MULTI)
 
 #define DAR_WANTS   32
 #define DAR_PLANTS  512
