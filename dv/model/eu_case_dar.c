@@ -58,7 +58,6 @@ static struct {
   unsigned    plants;
   unsigned    same[DAR_WANTS][2];
   unsigned    sames;
-  unsigned    folded_angles;
   unsigned    ring_hit;
   unsigned    ring_fold;
   dar_ar_t   *ar;
@@ -375,7 +374,11 @@ static int dar_bus_check(unsigned job) {
   unsigned         h     = 1u << d->dar_folds, chan = d->chan, errors = 0;
   unsigned         reads = 0, form = 0, stray = 0, late = 0, lost = 0;
   int              whole = EU_CPL_CODE(cpl) == EU_CODE_OK;
-  if (eu_desc_validate(d) != 0 || !(d->pass & EU_PASS_RANGE)) return 0;
+  if (eu_desc_validate(d) != 0) {
+    for (unsigned s = 0; s < dar.ars; s++) reads += dar.ar[s].job == job && dar_in_map(d, dar.ar[s].addr);
+    if (reads) printf("ERROR: %u DAR reads of job %u, which failed validation\n", reads, job);
+    return reads != 0;
+  }
   if (count > 4096) count = 4096;
 
   int       gathers   = d->snap_en || d->ang_en;
@@ -867,7 +870,6 @@ static void dar_ang_targets(const dar_pair_t *p, const eu_grid_t *g, const int *
            misses, folded);
     dar_require(folded > 0 && 4 * misses >= 3 * folded,
                 "folded targets keep their angle without the fold, so the check cannot fail");
-    dar.folded_angles += folded;
   }
 }
 
