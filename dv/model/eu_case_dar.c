@@ -341,9 +341,12 @@ void eu_dar_case_ar(long long bus_addr, int beats) {
   dar.ar[dar.ars++] = (dar_ar_t){addr, (unsigned)beats, dar.running - 1};
 }
 
+/* Beats of A's map that hold cells of B's reported range */
 static int dar_in_map(const eu_desc_t *d, uint64_t addr) {
   uint64_t off = (addr - (d->dar_pm_base & ~15ull)) & EU_MEM_ADDR_MASK;
-  return off < (uint64_t)d->dar_row_stride * (1u << d->dar_log2d) + 16;
+  uint64_t end = (uint64_t)d->dar_row_stride * ((1u << d->dar_log2d) - 1) +
+                 4ull * (d->rep_start + d->rep_count) + 16;
+  return off >= (4ull * d->rep_start & ~15ull) && off < end;
 }
 
 /* Next record from first that still needs beat, or -1 */
