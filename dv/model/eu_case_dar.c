@@ -252,12 +252,14 @@ static unsigned dar_add(const eu_desc_t *d, unsigned records) {
 }
 
 static void dar_describe(unsigned n, const eu_desc_t *d, const char *what) {
-  printf("%s job %u: %s, D %u, R %u from %u (reported %u from %u), DAR_EN %u, H %u, rho %u, "
-         "D_A %u, map %010llx stride %u, SNAP_EN %u, ANG_EN %u, CM_EN %u, REC_LIMIT %u\n",
-         S.name, n, what, dsize(d), d->range_count, d->range_start, d->rep_count, d->rep_start,
-         d->dar_en, 1u << d->dar_folds, d->dar_ratio, 1u << d->dar_log2d,
-         (unsigned long long)d->dar_pm_base, d->dar_row_stride, d->snap_en, d->ang_en, d->cm_en,
-         d->rec_limit);
+  printf("%s job %u: %s, D %u, R %u from %u (reported %u from %u), SNAP_EN %u, ANG_EN %u, "
+         "CM_EN %u, REC_LIMIT %u", S.name, n, what, dsize(d), d->range_count, d->range_start,
+         d->rep_count, d->rep_start, d->snap_en, d->ang_en, d->cm_en, d->rec_limit);
+  if (d->dar_en)
+    printf(", DAR_EN, H %u, rho %u, D_A %u, map %010llx stride %u", 1u << d->dar_folds,
+           d->dar_ratio, 1u << d->dar_log2d, (unsigned long long)d->dar_pm_base,
+           d->dar_row_stride);
+  printf("\n");
 }
 
 /* Distinct range bins of [lo, hi) in random order */
