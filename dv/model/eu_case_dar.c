@@ -1305,10 +1305,18 @@ static void case_dar_random(void) {
     for (unsigned i = 0; i < S.injects; i++)
       injected |= eu_case_classify(S.inj[i].addr, S.inj[i].write) / 16 == (int)n;
     dar_random_draw(&d, injected || eu_desc_validate(&d) != 0);
+
+    /* Keep a ring of many records to about 12,000 DAR reads a job, fewer
+     * folds for more records, so the run stays short */
+    if (eu_desc_validate(&d) == 0) {
+      eu_job_res_t res     = cm_dry(&d, NULL, 0);
+      uint32_t     records = res.records < d.rec_limit ? res.records : d.rec_limit;
+      while (d.dar_folds > 1 && (uint64_t)records * (3u << d.dar_folds) > 12000) d.dar_folds--;
+      S.work += (uint64_t)records * (60u << d.dar_folds);
+    }
     j->desc = d;
     write_desc(j->desc_addr, &j->desc);
     dar_want(n);
-    if (eu_desc_validate(&j->desc) == 0) S.work += (uint64_t)d.range_count * (100u << d.dar_folds);
     printf("dar_random job %u: DAR_EN, H %u, rho %u, D_A %u, map %010llx stride %u, rule %u\n", n,
            1u << d.dar_folds, d.dar_ratio, 1u << d.dar_log2d, (unsigned long long)d.dar_pm_base,
            d.dar_row_stride, eu_desc_validate(&j->desc));
