@@ -1030,8 +1030,10 @@ static void case_dar_features(void) {
   eu_scene_init(&sa, 1500);
   eu_scene_init(&sb, 1500);
   dar_ranges(306, 330, ranges, 64);
+  /* one target per Doppler row, so none masks another in the range CFAR */
+  int first = (int)pick(4);
   for (unsigned t = 0; t < 5; t++) {
-    int ks = (int)pick(28) - 14, n = t < 3 ? -1 : 0;
+    int ks = first - 14 + 5 * (int)t, n = t < 3 ? -1 : 0;
     eu_scene_target(&sb, ranges[t], (double)dar_wrap_bin(ks, 32), 9000);
     eu_scene_target(&sa, ranges[t], (double)dar_bin(ks + 32 * n, 24576, 6), 9000);
     dar_expect(S.ring[0].count + 1, dar_wrap_bin(ks, 32), ranges[t], n, 1, DAR_ANY);
@@ -1115,19 +1117,22 @@ static void case_dar_slices(void) {
   dar_set(&full, 2, 20480, &a);
   dar_require(dar_spread(32, 2, 20480, 6) >= 3, "slice hypotheses too close");
   eu_scene_init(&s, DAR_NOISE);
-  unsigned n = 0;
+  /* Every target on a Doppler row of its own, three rows from the previous
+   * target's, so no target masks another in the range CFAR or in the peak
+   * confirmation */
+  unsigned n = 0, offset = pick(32);
   int      ks[32], fold[32];
-  for (unsigned b = 7; b < frame - 4; b += 9) {
-    ks[n]   = (int)pick(32) - 16;
+  for (unsigned b = 7; b < frame - 4; b += 9, n++) {
+    ks[n]   = dar_signed((offset + 3 * n) % 32, 32);
     fold[n] = (int)pick(4) - 2;
     eu_scene_target(&s, b, (double)dar_wrap_bin(ks[n], 32), 400000);
-    n++;
   }
   for (unsigned b = slice; b < frame; b += slice) {
-    ks[n] = (int)pick(32) - 16, fold[n] = -2;
-    eu_scene_target(&s, b - 1, (double)dar_wrap_bin(ks[n++], 32), 400000);
-    ks[n] = (int)pick(32) - 16, fold[n] = 1;
-    eu_scene_target(&s, b, (double)dar_wrap_bin(ks[n++], 32), 400000);
+    for (unsigned side = 0; side < 2; side++, n++) {
+      ks[n]   = dar_signed((offset + 3 * n) % 32, 32);
+      fold[n] = side ? 1 : -2;
+      eu_scene_target(&s, b - 1 + side, (double)dar_wrap_bin(ks[n], 32), 400000);
+    }
   }
   eu_gen_power_map(S.init, &S.rng, &full, 0, frame, &s, 0.05, 0, 0);
   unsigned j0 = dar_add(&full, s.targets * 2);
