@@ -15,6 +15,7 @@
 #define DAR_NOISE   3000.0
 #define DAR_STRONG  400000u
 #define DAR_ONE     16384u
+#define DAR_RANDOM_RECORDS 48
 
 /* ===========================================================================
  * Case state
@@ -1301,30 +1302,37 @@ static void case_dar_random(void) {
   case_ang_random();
   ang_random_cm = 0;
   for (unsigned n = 0; n < S.ring[0].count; n++) {
-    job_t     *j = &S.job[0][n];
-    eu_desc_t  d = j->desc;
-    int        injected = 0;
-    if (!chance(75)) continue;
+    job_t     *j        = &S.job[0][n];
+    eu_desc_t  d        = j->desc;
+    int        injected = 0, drawn = chance(75);
 
     /* a job with an error planted in it must still reach it */
     for (unsigned i = 0; i < S.injects; i++)
       injected |= eu_case_classify(S.inj[i].addr, S.inj[i].write) / 16 == (int)n;
-    dar_random_draw(&d, injected || eu_desc_validate(&d) != 0);
+    if (drawn) dar_random_draw(&d, injected || eu_desc_validate(&d) != 0);
 
-    /* Keep a ring of many records to about 12,000 DAR reads a job, fewer
-     * folds for more records, so the run stays short */
+    /* A job of hundreds of records gets a record limit in their midst,
+     * unless an error is planted in it, so the ring stays short. The DAR
+     * reads of a job stay near 12,000, with fewer folds for more records. */
     if (eu_desc_validate(&d) == 0) {
       eu_job_res_t res     = cm_dry(&d, NULL, 0);
       uint32_t     records = res.records < d.rec_limit ? res.records : d.rec_limit;
-      while (d.dar_folds > 1 && (uint64_t)records * (3u << d.dar_folds) > 12000) d.dar_folds--;
-      S.work += (uint64_t)records * (60u << d.dar_folds);
+      if (records > DAR_RANDOM_RECORDS && !injected) {
+        d.rec_limit = pick_in(DAR_RANDOM_RECORDS / 2, DAR_RANDOM_RECORDS);
+        records     = d.rec_limit;
+      }
+      while (d.dar_en && d.dar_folds > 1 && (uint64_t)records * (3u << d.dar_folds) > 12000)
+        d.dar_folds--;
+      if (d.dar_en) S.work += (uint64_t)records * (60u << d.dar_folds);
     }
     j->desc = d;
     write_desc(j->desc_addr, &j->desc);
+    if (!drawn) continue;
     dar_want(n);
-    printf("dar_random job %u: DAR_EN, H %u, rho %u, D_A %u, map %010llx stride %u, rule %u\n", n,
-           1u << d.dar_folds, d.dar_ratio, 1u << d.dar_log2d, (unsigned long long)d.dar_pm_base,
-           d.dar_row_stride, eu_desc_validate(&j->desc));
+    printf("dar_random job %u: DAR_EN, H %u, rho %u, D_A %u, map %010llx stride %u, REC_LIMIT %u, "
+           "rule %u\n", n, 1u << d.dar_folds, d.dar_ratio, 1u << d.dar_log2d,
+           (unsigned long long)d.dar_pm_base, d.dar_row_stride, d.rec_limit,
+           eu_desc_validate(&j->desc));
   }
   dar.ring_hit  = 1;
   dar.ring_fold = 1;
