@@ -1362,6 +1362,7 @@ static void case_abort_err(void) {
 #include "eu_case_cm.c"
 #include "eu_case_cm_stress.c"
 #include "eu_case_cm_close.c"
+#include "eu_case_dar.c"
 #include "eu_case_dar_err.c"
 
 typedef struct {
@@ -1412,6 +1413,11 @@ static const case_entry_t cases[] = {
     {"cm_stall", case_cm_stall},           {"cm_stall_snap", case_cm_stall_snap},
     {"cm_stall_err", case_cm_stall_err},   {"cm_stall_rows", case_cm_stall_rows},
     {"cm_err_sweep", case_cm_err_sweep},   {"cm_comb_odd", case_cm_comb_odd}, {"dc_drain", case_dc_drain},
+    {"dar_folds", case_dar_folds},         {"dar_ratio", case_dar_ratio},
+    {"dar_wrap", case_dar_wrap},           {"dar_hits", case_dar_hits},
+    {"dar_features", case_dar_features},   {"dar_ang12", case_dar_ang12},
+    {"dar_limit", case_dar_limit},         {"dar_slices", case_dar_slices},
+    {"dar_scale", case_dar_scale},         {"dar_random", case_dar_random},
     {"dar_validation", case_dar_validation}, {"dar_err_sweep", case_dar_err_sweep},
     {"dar_abort_sweep", case_dar_abort_sweep}, {"dar_reset", case_dar_reset},
     {"dar_perf", case_dar_perf}};
