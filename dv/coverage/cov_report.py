@@ -12,7 +12,7 @@ import subprocess
 import sys
 
 LIMIT = 90.0
-UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "cm", "thr", "pk", "det", "ang", "common", "top"]
+UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "cm", "thr", "pk", "det", "ang", "dar", "common", "top"]
 EXCLUSIONS = "dv/coverage/exclusions.tsv"
 KNOWN_UNHIT = "dv/coverage/known_unhit.tsv"
 
