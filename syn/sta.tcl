@@ -4,7 +4,7 @@
 
 set path_count 10
 set top [expr {[info exists ::env(EU_SYNTH_TOP)] ? $::env(EU_SYNTH_TOP) : "eu_top"}]
-set units {u_job u_rd u_wr u_ct u_fft u_nci u_cfe u_cm u_thr u_pk u_det u_ang}
+set units {u_job u_rd u_wr u_ct u_fft u_nci u_cfe u_cm u_thr u_pk u_det u_ang u_dar}
 if {$top ne "eu_top"} {
   set units {}
 }

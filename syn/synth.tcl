@@ -9,7 +9,7 @@ set libs     $::env(EU_SYNTH_LIBS)
 set platform $::env(FLOW_HOME)/platforms/asap7
 
 set top      [expr {[info exists ::env(EU_SYNTH_TOP)] ? $::env(EU_SYNTH_TOP) : "eu_top"}]
-set units {job rd wr ct fft nci cfe cm thr pk det ang}
+set units {job rd wr ct fft nci cfe cm thr pk det ang dar}
 
 # Cells kept out, shared with the layout flow
 set dont_use {}

@@ -11,8 +11,8 @@ import sys
 
 SRAM_LIMIT_BITS = 704 * 1024
 CELL_LIMIT_UM2 = 40000.0
-UNITS = ['job', 'rd', 'wr', 'ct', 'fft', 'nci', 'cfe', 'cm', 'thr', 'pk', 'det', 'ang']
-UNIT_LIMIT_UM2 = {'eu_cm': 1300.0}
+UNITS = ['job', 'rd', 'wr', 'ct', 'fft', 'nci', 'cfe', 'cm', 'thr', 'pk', 'det', 'ang', 'dar']
+UNIT_LIMIT_UM2 = {'eu_cm': 1300.0, 'eu_dar': 700.0}
 
 CELL_RE = re.compile(r'^\s*cell\s*\(\s*"?([\w$]+)"?\s*\)')
 AREA_RE = re.compile(r'^\s*area\s*:\s*([0-9.eE+-]+)')
