@@ -8,6 +8,7 @@
 #include <string.h>
 
 #include "eu_case.h"
+#include "eu_dar.h"
 #include "eu_gen.h"
 #include "eu_mc.h"
 #include "eu_model.h"
@@ -1571,7 +1572,8 @@ static void test_cases(void) {
                  strcmp(name, "ang_errors") == 0 || strcmp(name, "ang_reset") == 0 ||
                  strcmp(name, "ang_random") == 0 || strcmp(name, "cm_errors") == 0 ||
                  strcmp(name, "cm_reset") == 0 || strcmp(name, "cm_random") == 0 ||
-                 strcmp(name, "cm_stall_err") == 0;
+                 strcmp(name, "cm_stall_err") == 0 || strcmp(name, "dar_err_sweep") == 0 ||
+                 strcmp(name, "dar_random") == 0;
     if (strncmp(name, "perf_", 5) == 0 || strcmp(name, "cm_false_alarm") == 0) continue;
     CHECK(eu_case_build(name, 1) == 0, "case %s does not build", name);
     printf("--- case %s: %u descriptors, budget %lld cycles\n", name, eu_case_ring_count(0),
@@ -1669,6 +1671,747 @@ static void test_cm_stall_ports(void) {
   }
 }
 
+/* ===========================================================================
+ * Doppler ambiguity resolution
+ * =========================================================================== */
+
+#define DAR_WORDS 64
+
+typedef struct {
+  unsigned count;
+  uint64_t addr[DAR_WORDS];
+  uint32_t word[DAR_WORDS];
+} dar_map_t;
+
+static uint32_t dar_read(void *ctx, uint64_t addr) {
+  const dar_map_t *map = ctx;
+  for (unsigned i = 0; i < map->count; i++)
+    if (map->addr[i] == addr) return map->word[i];
+  return 0;
+}
+
+static void dar_put(dar_map_t *map, const eu_dar_cfg *cfg, unsigned bin, unsigned r,
+                    uint32_t word) {
+  uint64_t addr = eu_dar_cell_addr(cfg, bin, r);
+  for (unsigned i = 0; i < map->count; i++) {
+    if (map->addr[i] == addr) {
+      map->word[i] = word;
+      return;
+    }
+  }
+  map->addr[map->count]   = addr;
+  map->word[map->count++] = word;
+}
+
+static eu_dar_cfg dar_cfg(unsigned folds, unsigned log2d, unsigned fft_log2, uint32_t ratio) {
+  return (eu_dar_cfg){folds, log2d, fft_log2, ratio, UINT64_C(0x1200000000), 1u << 12};
+}
+
+/* Centre bin by floating floor and a positive residue, written apart from the model */
+static unsigned dar_centre_ref(const eu_dar_cfg *cfg, unsigned k, int n) {
+  long d_b = 1L << cfg->fft_log2;
+  long d_a = 1L << cfg->log2d;
+  long ks  = (long)k < d_b / 2 ? (long)k : (long)k - d_b;
+  long a   = (long)floor(((double)(ks + n * d_b) * cfg->ratio + 8192.0) / 16384.0);
+  return (unsigned)(((a % d_a) + d_a) % d_a);
+}
+
+static eu_dar_res dar_run(const eu_dar_cfg *cfg, unsigned k, unsigned r, dar_map_t *map) {
+  eu_dar_res res = {99, 99, 99};
+  eu_dar_resolve(cfg, k, r, dar_read, map, &res);
+  return res;
+}
+
+static void test_dar_arith(void) {
+  /* floor of negative products, D_A = 128, D_B = 32, k = 31 gives k_s = -1 */
+  static const struct {
+    uint32_t ratio;
+    unsigned k;
+    int      n;
+    unsigned a;
+  } round[] = {{8192, 31, 0, 0},   {8193, 31, 0, 127}, {8192, 29, 0, 127}, {24577, 31, 0, 126},
+               {24575, 31, 0, 127}, {8192, 1, 0, 1},   {8191, 1, 0, 0},     {16384, 31, -2, 63},
+               {16384, 0, -1, 96}, {16384, 16, 0, 112}, {16384, 15, 0, 15}};
+  for (unsigned i = 0; i < sizeof(round) / sizeof(round[0]); i++) {
+    eu_dar_cfg cfg = dar_cfg(2, 7, 5, round[i].ratio);
+    unsigned   a   = eu_dar_centre(&cfg, round[i].k, round[i].n);
+    CHECK(a == round[i].a, "dar centre rho %u k %u n %d = %u, expected %u", round[i].ratio,
+          round[i].k, round[i].n, a, round[i].a);
+  }
+
+  /* the extreme ratio and the largest |u|, -4352·(2^20 - 1) needs 34 bits */
+  eu_dar_cfg wide = dar_cfg(4, 9, 9, EU_DAR_RATIO_MAX);
+  CHECK(eu_dar_velocity(9, 256, -8) == -4352 && eu_dar_centre(&wide, 256, -8) == 0,
+        "dar centre at u = -4352 and rho = 2^20 - 1");
+  CHECK(eu_dar_centre(&wide, 255, 7) == 448, "dar centre at u = 3839 and rho = 2^20 - 1");
+
+  /* against the floating reference over every k, n and a spread of ratios */
+  unsigned bad = 0;
+  for (unsigned log2d = 5; log2d <= 9; log2d++) {
+    for (unsigned fft_log2 = 5; fft_log2 <= 9; fft_log2++) {
+      for (unsigned step = 0; step < 40; step++) {
+        uint32_t ratio = step < 20 ? 1u + step * 977u : EU_DAR_RATIO_MAX - (step - 20) * 52361u;
+        eu_dar_cfg cfg = dar_cfg(4, log2d, fft_log2, ratio);
+        for (unsigned k = 0; k < (1u << fft_log2); k++)
+          for (int n = -8; n < 8; n++)
+            if (eu_dar_centre(&cfg, k, n) != dar_centre_ref(&cfg, k, n) && bad++ == 0)
+              CHECK(0, "dar centre log2d %u fft_log2 %u rho %u k %u n %d", log2d, fft_log2, ratio,
+                    k, n);
+      }
+    }
+  }
+  CHECK(bad == 0, "dar centre differs from the reference in %u cases", bad);
+}
+
+static void test_dar_cells(void) {
+  static const int order16[16] = {0, -1, 1, -2, 2, -3, 3, -4, 4, -5, 5, -6, 6, -7, 7, -8};
+  uint64_t   addr[EU_DAR_MAX_CELLS];
+  int        fold[EU_DAR_MAX_CELLS];
+  eu_dar_cmd cmd[2 * EU_DAR_MAX_FOLDS];
+
+  /* visiting order for every H */
+  for (unsigned folds = 1; folds <= 4; folds++) {
+    unsigned h = 1u << folds;
+    for (unsigned i = 0; i < h; i++) {
+      int expect = i + 1 == h ? -(int)h / 2 : order16[i];
+      CHECK(eu_dar_fold_at(folds, i) == expect, "dar fold %u of H = %u is %d, expected %d", i, h,
+            eu_dar_fold_at(folds, i), expect);
+    }
+  }
+
+  /* D_A = 512 with D_B = 32, H = 16, cells in issue order */
+  eu_dar_cfg cfg   = dar_cfg(4, 9, 5, 16384);
+  unsigned   count = eu_dar_cells(&cfg, 3, 7, addr, fold);
+  CHECK(count == 48, "dar cells of H = 16: %u", count);
+  for (unsigned i = 0; i < count; i++) {
+    unsigned bin = (unsigned)(3 + 32 * order16[i / 3] + (int)(i % 3) - 1 + 512) % 512;
+    CHECK(fold[i] == order16[i / 3] && addr[i] == UINT64_C(0x1200000000) + bin * 4096u + 28u,
+          "dar cell %u of k 3 r 7: fold %d addr 0x%llx", i, fold[i], (unsigned long long)addr[i]);
+  }
+
+  /* wraps at bin 0 and D_A - 1 split the command; D_A = 64, D_B = 32, rho = 1 */
+  cfg            = dar_cfg(1, 6, 5, 16384);
+  cfg.pm_base    = UINT64_C(0xfffffff000);
+  cfg.row_stride = 0x100;
+  count          = eu_dar_cells(&cfg, 0, 1, addr, fold);
+  CHECK(count == 6 && fold[0] == 0 && fold[3] == -1, "dar cells of H = 2");
+  CHECK(addr[0] == UINT64_C(0xfffffff000) + 63u * 0x100 - (UINT64_C(1) << 40) + 4u &&
+            addr[1] == UINT64_C(0xfffffff004) && addr[2] == UINT64_C(0xfffffff104),
+        "dar cells around bin 0 wrap the bin and the address");
+  CHECK(addr[3] == UINT64_C(0xf04), "dar cell of n = -1 at bin 31");
+  count = eu_dar_cmds(&cfg, 0, 1, cmd);
+  CHECK(count == 3 && cmd[0].cells == 1 && cmd[0].addr == addr[0] && cmd[1].cells == 2 &&
+            cmd[1].addr == addr[1] && cmd[1].fold == 0 && !cmd[1].last && cmd[2].cells == 3 &&
+            cmd[2].fold == -1 && cmd[2].last,
+        "dar commands around bin 0");
+
+  count = eu_dar_cmds(&cfg, 31, 0, cmd);
+  CHECK(count == 3 && cmd[0].cells == 2 && cmd[0].addr == UINT64_C(0x2e00) &&
+            cmd[1].cells == 1 && cmd[1].addr == cfg.pm_base && cmd[1].fold == 0 &&
+            cmd[2].cells == 3 && cmd[2].fold == -1 && cmd[2].last,
+        "dar commands around bin D_A - 1");
+}
+
+static void test_dar_resolve(void) {
+  dar_map_t  map;
+  eu_dar_res res;
+
+  /* H = 4, D_B = 32, D_A = 128, rho = 1: centres 5, 101, 37, 69 for n = 0, -1, +1, -2 */
+  eu_dar_cfg cfg = dar_cfg(2, 7, 5, 16384);
+
+  memset(&map, 0, sizeof(map));
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit == 0 && res.multi == 0 && res.fold == 0, "dar without hits");
+
+  dar_put(&map, &cfg, 38, 9, 0x7fffffffu);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit == 0, "dar counts a word without bit 31");
+
+  dar_put(&map, &cfg, 38, 9, 0x80000000u);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit == 1 && res.multi == 0 && res.fold == 1, "dar hit with power 0");
+
+  dar_put(&map, &cfg, 100, 9, 0x80000000u);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit && res.multi && res.fold == -1, "dar tie of +1 and -1 gives %d", res.fold);
+
+  dar_put(&map, &cfg, 6, 9, 0x80000000u);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit && res.multi && res.fold == 0, "dar tie of 0 and -1 gives %d", res.fold);
+
+  dar_put(&map, &cfg, 36, 9, 0x80000001u);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.hit && res.multi && res.fold == 1, "dar strict maximum at +1 gives %d", res.fold);
+
+  dar_put(&map, &cfg, 70, 9, 0xfffffffeu);
+  res = dar_run(&cfg, 5, 9, &map);
+  CHECK(res.fold == -2 && eu_dar_word0(&res) == (0xeu << 10 | 3u << 14), "dar fold -H/2 in word 0");
+
+  /* other range bins are not read */
+  res = dar_run(&cfg, 5, 8, &map);
+  CHECK(res.hit == 0, "dar reads the record's own range bin");
+
+  /* H = 2, wrap at bin 0: k = 0 puts n = 0 at bins 127, 0, 1 */
+  cfg = dar_cfg(1, 7, 5, 16384);
+  memset(&map, 0, sizeof(map));
+  dar_put(&map, &cfg, 127, 0, 0x80000010u);
+  res = dar_run(&cfg, 0, 0, &map);
+  CHECK(res.hit && !res.multi && res.fold == 0, "dar hit at bin D_A - 1 from centre 0");
+
+  /* rho = 1 puts every hypothesis at bin 0, so a shared cell scores all of them */
+  cfg = dar_cfg(3, 7, 5, 1);
+  memset(&map, 0, sizeof(map));
+  dar_put(&map, &cfg, 1, 4, 0x80000100u);
+  res = dar_run(&cfg, 20, 4, &map);
+  CHECK(res.hit && res.multi && res.fold == 0, "dar shared cell at rho = 1");
+
+  /* H = 16, D_A = 512, D_B = 32, best at n = -8 */
+  cfg = dar_cfg(4, 9, 5, 16384);
+  memset(&map, 0, sizeof(map));
+  for (int n = -8; n < 8; n++)
+    dar_put(&map, &cfg, (unsigned)(10 + 32 * n + 512) % 512, 2, 0x80000000u | (unsigned)(n + 100));
+  dar_put(&map, &cfg, (unsigned)(10 - 256 + 512 + 1) % 512, 2, 0x80001000u);
+  res = dar_run(&cfg, 10, 2, &map);
+  CHECK(res.hit && res.multi && res.fold == -8, "dar H = 16 best at -8 gives %d", res.fold);
+  CHECK(eu_dar_word0(&res) == (0x8u << 10 | 3u << 14), "dar word 0 of n = -8");
+}
+
+/* Best by score, then smaller |n|, then negative n, written apart from the visiting order */
+static void test_dar_random(void) {
+  eu_rng_t rng;
+  unsigned bad = 0;
+  eu_rng_seed(&rng, 7);
+  for (unsigned trial = 0; trial < 20000; trial++) {
+    eu_dar_cfg cfg;
+    cfg.folds      = 1 + eu_rng_below(&rng, 4);
+    cfg.log2d      = 5 + eu_rng_below(&rng, 5);
+    cfg.fft_log2   = 5 + eu_rng_below(&rng, 5);
+    cfg.ratio      = 1 + eu_rng_below(&rng, EU_DAR_RATIO_MAX);
+    cfg.pm_base    = (eu_rng_next(&rng) & EU_DAR_ADDR_MASK) & ~UINT64_C(15);
+    cfg.row_stride = (uint32_t)eu_rng_next(&rng) & ~15u;
+    unsigned k     = eu_rng_below(&rng, 1u << cfg.fft_log2);
+    unsigned r     = eu_rng_below(&rng, 4096);
+    int      h     = 1 << cfg.folds;
+
+    dar_map_t map;
+    memset(&map, 0, sizeof(map));
+    for (int n = -h / 2; n < h / 2; n++) {
+      unsigned a = dar_centre_ref(&cfg, k, n);
+      for (int c = -1; c <= 1; c++) {
+        unsigned bin = (a + (1u << cfg.log2d) + (unsigned)c) % (1u << cfg.log2d);
+        if (eu_rng_below(&rng, 4) == 0)
+          dar_put(&map, &cfg, bin, r, 0x80000000u | eu_rng_below(&rng, 8));
+        else if (eu_rng_below(&rng, 4) == 0)
+          dar_put(&map, &cfg, bin, r, eu_rng_below(&rng, 8));
+      }
+    }
+
+    int      scored = 0, best = 0;
+    uint32_t top = 0;
+    for (int n = -h / 2; n < h / 2; n++) {
+      unsigned a   = dar_centre_ref(&cfg, k, n);
+      int      hit = 0;
+      uint32_t score = 0;
+      for (int c = -1; c <= 1; c++) {
+        unsigned bin  = (a + (1u << cfg.log2d) + (unsigned)c) % (1u << cfg.log2d);
+        uint64_t addr = cfg.pm_base + (uint64_t)bin * cfg.row_stride + 4u * r;
+        uint32_t word = dar_read(&map, addr % (UINT64_C(1) << 40));
+        if (word >> 31 && (!hit || (word & 0x7fffffffu) > score)) score = word & 0x7fffffffu;
+        hit |= (int)(word >> 31);
+      }
+      if (!hit) continue;
+      int better = !scored || score > top ||
+                   (score == top && (abs(n) < abs(best) || (abs(n) == abs(best) && n < best)));
+      if (better) {
+        best = n;
+        top  = score;
+      }
+      scored++;
+    }
+
+    eu_dar_res res = dar_run(&cfg, k, r, &map);
+
+    /* the flat forms read the same cells and give the same bits */
+    uint32_t words[EU_DAR_MAX_CELLS];
+    for (unsigned c = 0; c < 3u * (unsigned)h; c++)
+      words[c] = dar_read(&map, eu_dar_flat_cell(cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio,
+                                                 cfg.pm_base, cfg.row_stride, k, r, c));
+    if ((eu_dar_flat_word0(cfg.folds, words) != eu_dar_word0(&res) ||
+         eu_dar_flat_cell(cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio, cfg.pm_base,
+                          cfg.row_stride, k, r, 3u * (unsigned)h) != 0) &&
+        bad++ == 0)
+      CHECK(0, "dar trial %u: flat forms differ", trial);
+    /* commands expand to the cells, split only where the bins wrap */
+    eu_dar_cmd cmd[2 * EU_DAR_MAX_FOLDS];
+    uint64_t   cells[EU_DAR_MAX_CELLS];
+    unsigned   commands = eu_dar_cmds(&cfg, k, r, cmd), at = 0, split = 0, wraps = 0;
+    unsigned   size = 1u << cfg.log2d;
+    eu_dar_cells(&cfg, k, r, cells, NULL);
+    for (int n = -h / 2; n < h / 2; n++) wraps += dar_centre_ref(&cfg, k, n) % (size - 1) == 0;
+    for (unsigned c = 0; c < commands; c++) {
+      unsigned first = 0;
+      for (unsigned e = 0; e < cmd[c].cells; e++, at++) {
+        if (at >= 3u * (unsigned)h) {
+          split++;
+          break;
+        }
+        int      n   = eu_dar_fold_at(cfg.folds, at / 3);
+        unsigned bin = (dar_centre_ref(&cfg, k, n) + size + at % 3 - 1) % size;
+        if (e == 0) first = bin;
+        split += cells[at] != ((cmd[c].addr + (uint64_t)e * cfg.row_stride) & EU_DAR_ADDR_MASK) ||
+                 bin != first + e || cmd[c].fold != n;
+      }
+      split += cmd[c].last != (c + 1 == commands);
+    }
+    if ((split || at != 3u * (unsigned)h || commands != (unsigned)h + wraps) && bad++ == 0)
+      CHECK(0, "dar trial %u: commands do not match the cells", trial);
+    if ((res.hit != (scored > 0) || res.multi != (scored > 1) || res.fold != best) && bad++ == 0)
+      CHECK(0, "dar trial %u: folds %u log2d %u fft_log2 %u rho %u k %u gives %d %d %d, "
+            "expected %d %d %d",
+            trial, cfg.folds, cfg.log2d, cfg.fft_log2, cfg.ratio, k, res.fold, res.hit, res.multi,
+            best, scored > 0, scored > 1);
+  }
+  CHECK(bad == 0, "dar differs from the reference in %u of 20000 records", bad);
+}
+
+static eu_desc_t dar_desc(void) {
+  eu_desc_t d = cm_desc();
+  d.cm_en          = 0;
+  d.dar_en         = 1;
+  d.dar_folds      = 2;
+  d.dar_log2d      = 6;
+  d.dar_ratio      = 20480;
+  d.dar_pm_base    = 0x7700003000ull;
+  d.dar_row_stride = 0x1000;
+  return d;
+}
+
+static void test_dar_desc(void) {
+  eu_desc_t d = dar_desc(), back;
+  uint32_t  w[EU_DESC_WORDS_LARGE];
+
+  eu_desc_encode(&d, w);
+  CHECK(w[0] >> 27 == 1 && w[44] == (2u | 6u << 8 | 0x77u << 16) && w[45] == 20480 &&
+            w[46] == 0x3000 && w[47] == 0x1000,
+        "DAR words %08x %08x %08x %08x %08x", w[0], w[44], w[45], w[46], w[47]);
+  eu_desc_decode_size(w, EU_DESC_SIZE_LARGE, &back);
+  CHECK(back.dar_en == 1 && back.dar_folds == 2 && back.dar_log2d == 6 && back.dar_ratio == 20480 &&
+            back.dar_pm_base == d.dar_pm_base && back.dar_row_stride == 0x1000 &&
+            eu_desc_validate(&back) == 0,
+        "DAR descriptor round trip, rule %u", eu_desc_validate(&back));
+
+  /* without DAR_EN the words are neither decoded nor checked */
+  w[0] &= ~EU_CTRL_DAR_EN;
+  w[44] = 0xFFFFFFFFu;
+  w[45] = 0;
+  eu_desc_decode_size(w, EU_DESC_SIZE_LARGE, &back);
+  CHECK(back.dar_en == 0 && back.dar_folds == 0 && back.dar_ratio == 0 && back.dar_pm_base == 0 &&
+            eu_desc_validate(&back) == 0,
+        "DAR words decoded or checked without DAR_EN");
+
+  /* rules 23 to 28, one field at a time */
+  static const struct {
+    unsigned field;
+    uint64_t value;
+    unsigned rule;
+  } bad[] = {{0, 128, 23},     {1, EU_PASS_DOPPLER, 24}, {1, 0, 1},          {1, EU_PASS_BOTH, 0},
+             {2, 0, 25},       {2, 5, 25},               {2, 1, 0},          {2, 4, 0},
+             {3, 0, 26},       {3, 1u << 20, 26},        {3, 0xFFFFFFFFu, 26}, {3, 1, 0},
+             {3, 0xFFFFF, 0},  {4, 4, 27},               {4, 10, 27},        {4, 5, 0},
+             {4, 9, 0},        {5, 0x7700003008ull, 28}, {5, 0x10, 0},       {6, 0x1004, 28},
+             {6, 0, 0}};
+  for (unsigned i = 0; i < sizeof(bad) / sizeof(bad[0]); i++) {
+    eu_desc_t t = dar_desc();
+    t.dcfar     = (eu_cfar_cfg_t){4, 1, 0, EU_MODE_CA, 0, 49152, 11};
+    switch (bad[i].field) {
+      case 0: t.desc_size = (unsigned)bad[i].value; break;
+      case 1: t.pass = (unsigned)bad[i].value; break;
+      case 2: t.dar_folds = (unsigned)bad[i].value; break;
+      case 3: t.dar_ratio = (uint32_t)bad[i].value; break;
+      case 4: t.dar_log2d = (unsigned)bad[i].value; break;
+      case 5: t.dar_pm_base = bad[i].value; break;
+      default: t.dar_row_stride = (uint32_t)bad[i].value; break;
+    }
+    /* a round trip through memory words, as the block reads it */
+    eu_desc_encode(&t, w);
+    eu_desc_decode_size(w, t.desc_size, &back);
+    unsigned rule = eu_desc_validate(&back);
+    CHECK(rule == bad[i].rule, "DAR field %u = 0x%llx: rule %u, expected %u", bad[i].field,
+          (unsigned long long)bad[i].value, rule, bad[i].rule);
+  }
+
+  /* earlier rules first, and DAR_EN beside the other features */
+  d = dar_desc();
+  d.dar_folds     = 0;
+  d.cm_en         = 1;
+  d.cm_row_stride = 16;
+  CHECK(eu_desc_validate(&d) == 22, "rule 22 ahead of rule 25: %u", eu_desc_validate(&d));
+  d.cm_row_stride = 0x800;
+  CHECK(eu_desc_validate(&d) == 25, "rule 25 with CM_EN: %u", eu_desc_validate(&d));
+  d           = dar_desc();
+  d.dar_ratio = 0;
+  d.dar_log2d = 3;
+  CHECK(eu_desc_validate(&d) == 26, "rule 26 ahead of rule 27: %u", eu_desc_validate(&d));
+  d        = dar_desc();
+  d.cm_en  = 1;
+  d.ang_en = 1;
+  d.snap_en = 1;
+  d.chan   = 8;
+  d.rows   = 1;
+  d.a_log2 = 3;
+  CHECK(eu_desc_validate(&d) == 0, "DAR_EN with SNAP_EN, ANG_EN and CM_EN: rule %u",
+        eu_desc_validate(&d));
+}
+
+/* Accesses of a DAR job in model order */
+typedef struct {
+  unsigned count;
+  uint64_t addr[4096];
+  eu_acc_t tag[4096];
+  uint32_t index[4096];
+  unsigned len[4096];
+} dar_trace_t;
+
+static void dar_trace(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
+                      uint32_t index) {
+  dar_trace_t *t = arg;
+  (void)write;
+  if (tag == EU_ACC_PM_RD || t->count >= 4096) return;
+  t->addr[t->count]  = addr;
+  t->tag[t->count]   = tag;
+  t->index[t->count] = index;
+  t->len[t->count++] = len;
+}
+
+static uint32_t dar_mem_read(void *ctx, uint64_t addr) { return eu_mem_rd32(ctx, addr); }
+
+/* Job B against a random map of job A, with DAR_EN off and on */
+static void test_dar_job(void) {
+  for (unsigned ang = 0; ang < 2; ang++) {
+    eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+    eu_rng_t  rng;
+    eu_desc_t d = dar_desc();
+    eu_grid_t g;
+    eu_rng_seed(&rng, 61 + ang);
+    d.snap_en     = 1;
+    d.snap_base   = 0x0210000000ull;
+    d.snap_stride = 0x40;
+    d.dc_base     = 0x0300000000ull;
+    d.dc_chan_stride  = 0x100000;
+    d.dc_range_stride = 0x80;
+    if (ang) {
+      d.ang_en   = 1;
+      d.rows     = 1;
+      d.a_log2   = 3;
+      d.tbl_base = 0x0400000000ull;
+      eu_grid_init(&g, &d, 3);
+      eu_grid_table(mem, &g, d.tbl_base);
+    }
+
+    eu_scene_t scene;
+    eu_scene_init(&scene, 1000.0);
+    for (unsigned n = 0; n < 10; n++)
+      eu_scene_target(&scene, 102 + 4 * n, n < 2 ? (double)n : (double)((11 * n) % 32), 4e6);
+    eu_gen_power_map(mem, &rng, &d, 100, 140, &scene, 0.0, 0, 4);
+    for (unsigned c = 0; c < d.chan; c++)
+      for (unsigned r = 100; r < 140; r++)
+        for (unsigned k = 0; k < 32; k++)
+          eu_mem_wr32(mem, d.dc_base + c * d.dc_chan_stride + r * d.dc_range_stride + 4 * k,
+                      (uint32_t)eu_rng_next(&rng));
+
+    /* A's map, a third of the cells flagged */
+    for (unsigned k = 0; k < 64; k++)
+      for (unsigned r = 100; r < 140; r++)
+        eu_mem_wr32(mem, d.dar_pm_base + k * d.dar_row_stride + 4 * r,
+                    (eu_rng_below(&rng, 3) == 0 ? 0x80000000u : 0) | eu_rng_below(&rng, 1000));
+
+    eu_mem_t    *off = eu_mem_new(EU_FILL_PATTERN);
+    eu_job_res_t res, res_off;
+    uint32_t     w[EU_DESC_WORDS_LARGE];
+    static dar_trace_t tr, tr_off;
+    eu_mem_copy(off, mem);
+    eu_desc_encode(&d, w);
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1000 + 4 * i, w[i]);
+    d.dar_en = 0;
+    eu_desc_encode(&d, w);
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(off, 0x1000 + 4 * i, w[i]);
+    d.dar_en = 1;
+
+    memset(&tr, 0, sizeof(tr));
+    memset(&tr_off, 0, sizeof(tr_off));
+    eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res, dar_trace, &tr);
+    eu_model_job_size(off, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res_off, dar_trace, &tr_off);
+    CHECK(res.rule == 0 && res.records >= 8 && res.records == res_off.records,
+          "DAR job: rule %u, %u records, %u without DAR_EN", res.rule, res.records,
+          res_off.records);
+
+    /* the fetch adds one beat at 0xB0 */
+    CHECK(tr.count > 12 && tr.tag[11] == EU_ACC_FETCH && tr.addr[11] == 0x10B0 &&
+              tr.len[11] == 16 && tr.tag[12] != EU_ACC_FETCH && tr_off.tag[11] != EU_ACC_FETCH,
+          "DAR fetch beat");
+
+    /* per record: 12 DAR cells in issue order, then its gathers, snapshot and record */
+    eu_dar_cfg cfg;
+    unsigned   at = 12, bad_order = 0, bad_word = 0, folded = 0, angle_moved = 0, hits = 0;
+    eu_desc_dar_cfg(&d, &cfg);
+    while (at < tr.count && tr.tag[at] != EU_ACC_DAR) at++;
+    for (uint32_t i = 0; i < res.records; i++) {
+      uint64_t a   = d.rec_base + (uint64_t)(ang ? 32 : 16) * i;
+      uint32_t w0  = eu_mem_rd32(mem, a);
+      unsigned k   = EU_REC_DOPPLER(w0), r = EU_REC_RANGE(w0);
+      uint64_t cells[EU_DAR_MAX_CELLS];
+      unsigned count = eu_dar_cells(&cfg, k, r, cells, NULL);
+      for (unsigned c = 0; c < count; c++, at++)
+        bad_order += at >= tr.count || tr.tag[at] != EU_ACC_DAR || tr.index[at] != i ||
+                     tr.addr[at] != cells[c] || tr.len[at] != 4;
+      unsigned gathers = 0;
+      for (; at < tr.count && (tr.tag[at] == EU_ACC_GATHER || tr.tag[at] == EU_ACC_SNAP); at++) {
+        gathers += tr.tag[at] == EU_ACC_GATHER;
+        bad_order += tr.index[at] != i;
+      }
+      bad_order += gathers != d.chan;
+      bad_order += at >= tr.count || tr.tag[at] != EU_ACC_REC || tr.index[at] != i;
+      at++;
+
+      eu_dar_res fold;
+      eu_dar_resolve(&cfg, k, r, dar_mem_read, mem, &fold);
+      uint32_t w0_off = eu_mem_rd32(off, a);
+      bad_word += w0 != (w0_off | eu_dar_word0(&fold)) || (w0_off & 0xFC00u) != 0;
+      bad_word += EU_REC_DAR_FOLD(w0) != fold.fold;
+      folded += fold.fold != 0;
+      hits += fold.hit;
+      for (unsigned n = 1; n < (ang ? 8u : 4u); n++)
+        bad_word += eu_mem_rd32(mem, a + 4 * n) != eu_mem_rd32(off, a + 4 * n) &&
+                    (n < 4 || fold.fold == 0);
+      if (ang) {
+        uint32_t table[16], x[4], words[4];
+        eu_ang_res_t res_ang;
+        uint64_t     sat = 0;
+        eu_grid_words(&g, table);
+        for (unsigned c = 0; c < 4; c++)
+          x[c] = eu_mem_rd32(mem, d.dc_base + c * d.dc_chan_stride + r * d.dc_range_stride + 4 * k);
+        eu_ang_record_fold(&d, table, x, k, fold.fold, &res_ang, &sat);
+        eu_ang_words(&res_ang, words);
+        for (unsigned n = 0; n < 4; n++) {
+          bad_word += eu_mem_rd32(mem, a + 16 + 4 * n) != words[n];
+          angle_moved += n == 0 && eu_mem_rd32(off, a + 16) != words[0];
+        }
+      }
+    }
+    CHECK(bad_order == 0 && at == tr.count, "DAR job order: %u bad, %u of %u accesses walked",
+          bad_order, at, tr.count);
+    CHECK(bad_word == 0 && folded > 0 && hits > 0, "DAR job records: %u wrong, %u folded, %u hit",
+          bad_word, folded, hits);
+    if (ang) CHECK(angle_moved > 0, "DAR job: no angle moved by a fold");
+
+    /* nothing else in memory differs */
+    eu_mem_t *fix = eu_mem_new(EU_FILL_PATTERN);
+    eu_mem_copy(fix, off);
+    for (uint32_t i = 0; i < res.records; i++)
+      for (unsigned n = 0; n < (ang ? 8u : 4u); n++) {
+        uint64_t a = d.rec_base + (uint64_t)(ang ? 32 : 16) * i + 4 * n;
+        eu_mem_wr32(fix, a, eu_mem_rd32(mem, a));
+      }
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++)
+      eu_mem_wr32(fix, 0x1000 + 4 * i, eu_mem_rd32(mem, 0x1000 + 4 * i));
+    uint64_t pages[4096];
+    size_t   np = eu_mem_pages(mem, pages, 4096), diff = 0;
+    for (size_t p = 0; p < np; p++)
+      diff += memcmp(eu_mem_page(mem, pages[p]), eu_mem_page(fix, pages[p]), EU_MEM_PAGE_BYTES) !=
+              0;
+    CHECK(diff == 0 && eu_mem_page_count(fix) == np, "DAR job changes %zu other pages", diff);
+
+    /* past the record limit no cell is read */
+    uint32_t dar_reads = 0, high_index = 0;
+    for (unsigned i = 0; i < tr.count; i++) dar_reads += tr.tag[i] == EU_ACC_DAR;
+    d.rec_limit = 3;
+    eu_desc_encode(&d, w);
+    for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1000 + 4 * i, w[i]);
+    memset(&tr, 0, sizeof(tr));
+    eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res_off, dar_trace, &tr);
+    unsigned limited = 0;
+    for (unsigned i = 0; i < tr.count; i++) {
+      limited += tr.tag[i] == EU_ACC_DAR;
+      high_index |= tr.tag[i] == EU_ACC_DAR && tr.index[i] >= 3;
+    }
+    CHECK(dar_reads == 12 * res.records && limited == 36 && !high_index && res_off.overflow,
+          "DAR reads %u for %u records, %u with a limit of 3", dar_reads, res.records, limited);
+
+    /* DAR_EN in a 128-byte ring: rule 23, no data access */
+    memset(&tr, 0, sizeof(tr));
+    eu_model_job(mem, 0x1000, EU_PASS_BOTH, &res, dar_trace, &tr);
+    CHECK(res.rule == (ang ? 14u : 23u) && tr.count == 6,
+          "DAR_EN in a 128-byte ring: rule %u, %u accesses", res.rule, tr.count);
+    eu_mem_free(fix);
+    eu_mem_free(off);
+    eu_mem_free(mem);
+  }
+}
+
+/* Angle rotation by v = k_s + n·D (D_B = 128, F_c = 1024: v = 138 turns by 138/512) */
+static void test_dar_angle(void) {
+  uint64_t sat = 0;
+  int32_t  c, s;
+  uint32_t one = pack16(32767, 0), minus = pack16(-32768, 0);
+
+  eu_twiddle(138, &c, &s);
+  uint32_t y = eu_ang_input_v(one, minus, EU_TBL_POS(0, 0, 1, 1024), 138, 7, &sat);
+  CHECK(y == pack16(eu_rhe(-32767ll * c, 14), eu_rhe(-32767ll * s, 14)),
+        "rotation at v = 138: %08x", y);
+  CHECK(eu_dar_velocity(7, 10, 1) == 138 && eu_dar_velocity(7, 118, -1) == -138, "v of k and n");
+
+  /* v = -4352, F = 4095, L = 9: rhe(-17821440, 12) = -4351, 257 mod 512, the negated T[1] */
+  eu_twiddle(1, &c, &s);
+  y = eu_ang_input_v(one, minus, EU_TBL_POS(0, 0, 1, 4095), -4352, 9, &sat);
+  CHECK(y == pack16(eu_rhe(32767ll * c, 14), eu_rhe(32767ll * s, 14)),
+        "rotation at v = -4352: %08x", y);
+
+  /* fold 0 is the release 1.2 rotation */
+  eu_rng_t rng;
+  unsigned bad = 0;
+  eu_rng_seed(&rng, 9);
+  for (unsigned n = 0; n < 5000; n++) {
+    unsigned log2d = 5 + eu_rng_below(&rng, 5), k = eu_rng_below(&rng, 1u << log2d);
+    uint32_t sample = (uint32_t)eu_rng_next(&rng), gain = (uint32_t)eu_rng_next(&rng);
+    uint32_t pos = EU_TBL_POS(0, 0, 1, eu_rng_below(&rng, 4096));
+    uint64_t s1 = 0, s2 = 0;
+    bad += eu_ang_input(sample, gain, pos, k, log2d, &s1) !=
+               eu_ang_input_v(sample, gain, pos, eu_dar_velocity(log2d, k, 0), log2d, &s2) ||
+           s1 != s2;
+  }
+  CHECK(bad == 0, "fold 0 changes %u rotations", bad);
+}
+
+/* Jobs A and B of one scene, each written as a 256-byte descriptor and run by the model */
+static void dar_pair_run(eu_mem_t *mem, const eu_desc_t *a, const eu_desc_t *b,
+                         eu_job_res_t *res_a, eu_job_res_t *res_b) {
+  uint32_t w[EU_DESC_WORDS_LARGE];
+  eu_desc_encode(a, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1000 + 4 * i, w[i]);
+  eu_desc_encode(b, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, 0x1100 + 4 * i, w[i]);
+  eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, res_a, NULL, NULL);
+  eu_model_job_size(mem, 0x1100, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, res_b, NULL, NULL);
+}
+
+/* The strongest record of B within one bin of a target, or -1 */
+static long dar_target_record(const eu_mem_t *mem, const eu_desc_t *b, uint32_t records,
+                              const eu_dar_scene_t *scene, const eu_dar_target_t *t) {
+  unsigned size = 1u << b->log2d, bin = eu_dar_target_bin(scene, t, EU_DAR_JOB_B);
+  unsigned bytes = b->ang_en ? 32 : 16;
+  long     best  = -1;
+  uint32_t top   = 0;
+  for (uint32_t i = 0; i < records; i++) {
+    uint32_t w0 = eu_mem_rd32(mem, b->rec_base + (uint64_t)bytes * i);
+    unsigned k  = EU_REC_DOPPLER(w0);
+    unsigned dk = (k + size - bin) % size;
+    if (EU_REC_RANGE(w0) != t->r || (dk > 1 && dk < size - 1)) continue;
+    uint32_t power = eu_mem_rd32(mem, b->rec_base + (uint64_t)bytes * i + 4);
+    if (best < 0 || power > top) {
+      best = (long)i;
+      top  = power;
+    }
+  }
+  return best;
+}
+
+static void test_dar_scene(void) {
+  eu_dar_scene_t scene;
+
+  /* ratio, folds and bins of the generator */
+  CHECK(eu_dar_ratio(7, 1.125, 7, 1.0) == 18432 && eu_dar_ratio(9, 1.0, 7, 1.0) == 65536 &&
+            eu_dar_ratio(8, 9.0, 6, 8.0) == 73728,
+        "DAR_RATIO of the generator");
+  eu_dar_scene_init(&scene, 6, 5, 36864, 500.0);
+  eu_dar_scene_target(&scene, 10, 63.7, 20.0, 0, 0);
+  eu_dar_scene_target(&scene, 10, -80.2, 20.0, 0, 0);
+  CHECK(eu_dar_target_bin(&scene, &scene.target[0], EU_DAR_JOB_B) == 0 &&
+            eu_dar_true_fold(&scene, &scene.target[0], 0) == 2 &&
+            eu_dar_true_fold(&scene, &scene.target[0], 31) == 2 &&
+            eu_dar_target_bin(&scene, &scene.target[0], EU_DAR_JOB_A) == 15 &&
+            eu_dar_target_bin(&scene, &scene.target[1], EU_DAR_JOB_B) == 16 &&
+            eu_dar_true_fold(&scene, &scene.target[1], 16) == -2,
+        "DAR scene bins and folds");
+
+  eu_rng_t rng;
+  eu_rng_seed(&rng, 71);
+  int lo = 0, hi = 0, outside = 0;
+  eu_dar_scene_init(&scene, 7, 7, 18432, 500.0);
+  for (unsigned n = 0; n < 20; n++) {
+    scene.targets = 0;
+    eu_dar_scene_random(&scene, &rng, 0, 1024, 16, 64, 3, 20.0, 0, 0);
+    for (unsigned i = 0; i < scene.targets; i++) {
+      const eu_dar_target_t *t = &scene.target[i];
+      int fold = eu_dar_true_fold(&scene, t, eu_dar_target_bin(&scene, t, EU_DAR_JOB_B));
+      lo |= fold == -4;
+      hi |= fold == 3;
+      outside += fold < -4 || fold > 3 || t->r % 16 != 0 || (i > 0 && t->r == scene.target[0].r);
+    }
+  }
+  CHECK(lo && hi && !outside && scene.targets == 64, "random DAR scene: %d targets outside",
+        outside);
+
+  /* two jobs of one scene: D_A = 64, D_B = 32, T_A/T_B = 9/8 puts hypotheses 8 bins apart */
+  for (unsigned ang = 0; ang < 2; ang++) {
+    eu_mem_t    *mem = eu_mem_new(EU_FILL_PATTERN);
+    eu_desc_t    a, b;
+    eu_grid_t    g;
+    eu_job_res_t res_a, res_b;
+    static const double u[4] = {-141.0, 45.3, 102.0, -7.6};
+    eu_dar_scene_init(&scene, 6, 5, eu_dar_ratio(6, 9.0, 5, 8.0), 400.0);
+    for (unsigned n = 0; n < 4; n++)
+      eu_dar_scene_target(&scene, 110 + 12 * n, u[n], 22.0, ang ? 20.0 + 9 * n : 0, 0);
+    eu_dar_descs(mem, &scene, ang ? 48 : 4, 100, 48, 3, 0x1000000000ull, &a, &b);
+    CHECK(b.dar_en && b.dar_pm_base == a.pm_base && b.dar_log2d == 6 && b.dar_ratio == 36864 &&
+              eu_desc_validate(&a) == 0 && eu_desc_validate(&b) == 0,
+          "DAR descriptors: rules %u and %u", eu_desc_validate(&a), eu_desc_validate(&b));
+    if (ang) {
+      b.ang_en = 1;
+      b.rows   = 1;
+      b.a_log2 = 6;
+      b.e_log2 = 0;
+      b.az_scale = 0x3F;
+      eu_grid_init(&g, &b, 12);
+      eu_grid_table(mem, &g, b.tbl_base);
+    }
+    eu_gen_dar_cube(mem, &rng, &a, &scene, EU_DAR_JOB_A, ang ? &g : NULL, 100, 148);
+    eu_gen_dar_cube(mem, &rng, &b, &scene, EU_DAR_JOB_B, ang ? &g : NULL, 100, 148);
+    dar_pair_run(mem, &a, &b, &res_a, &res_b);
+    CHECK(res_a.rule == 0 && res_b.rule == 0 && res_b.records >= 4 && res_b.records < 12,
+          "DAR pair: rules %u %u, %u records of B", res_a.rule, res_b.rule, res_b.records);
+
+    unsigned right = 0, az_right = 0, az_unfolded = 0;
+    for (unsigned n = 0; n < 4; n++) {
+      const eu_dar_target_t *t = &scene.target[n];
+      long i = dar_target_record(mem, &b, res_b.records, &scene, t);
+      if (i < 0) continue;
+      uint64_t at = b.rec_base + (uint64_t)(ang ? 32 : 16) * (uint64_t)i;
+      uint32_t w0 = eu_mem_rd32(mem, at);
+      unsigned k  = EU_REC_DOPPLER(w0);
+      right += (w0 & EU_REC_DAR_HIT) && EU_REC_DAR_FOLD(w0) == eu_dar_true_fold(&scene, t, k);
+      if (ang) {
+        /* the fold moves the peak back to the true azimuth */
+        uint32_t     table[96], x[48];
+        eu_ang_res_t fold0;
+        uint64_t     sat = 0;
+        eu_grid_words(&g, table);
+        for (unsigned c = 0; c < 48; c++)
+          x[c] = eu_mem_rd32(mem, b.dc_base + c * b.dc_chan_stride + t->r * b.dc_range_stride +
+                                      4 * k);
+        eu_ang_record_fold(&b, table, x, k, 0, &fold0, &sat);
+        az_right += EU_REC_AZ_BIN(eu_mem_rd32(mem, at + 16)) == (unsigned)lround(t->az);
+        az_unfolded += fold0.az_bin == (unsigned)lround(t->az);
+      }
+    }
+    CHECK(right == 4, "DAR pair%s: %u of 4 targets given their true fold",
+          ang ? " with angles" : "", right);
+    if (ang)
+      CHECK(az_right == 4 && az_unfolded < 4,
+            "DAR angles: %u of 4 at the true azimuth, %u without the fold", az_right, az_unfolded);
+    eu_mem_free(mem);
+  }
+}
+
 int main(int argc, char **argv) {
   (void)argc;
   (void)argv;
@@ -1689,6 +2432,14 @@ int main(int argc, char **argv) {
   test_ang_corner();
   test_ang_job();
   test_ang_cube();
+  test_dar_arith();
+  test_dar_cells();
+  test_dar_resolve();
+  test_dar_random();
+  test_dar_desc();
+  test_dar_job();
+  test_dar_angle();
+  test_dar_scene();
   test_cases();
   test_cm_stall_ports();
   printf("model self-test: %d checks, %d failures\n", checks, failures);

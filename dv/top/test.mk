@@ -9,12 +9,12 @@ VERIF_SEED   ?= 1
 VERILATOR    ?= verilator
 
 MODEL_SRC    := dv/model/eu_mem.c dv/model/eu_model.c dv/model/eu_gen.c dv/model/eu_mc.c \
-                dv/model/eu_case.c
+                dv/model/eu_case.c dv/model/eu_dar.c
 MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h dv/model/eu_case_corner.c \
                 dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c \
                 dv/model/eu_case_sweep.c dv/model/eu_case_ang.c \
                 dv/model/eu_case_ring4k.c dv/model/eu_case_ang_abort.c dv/model/eu_case_cm.c \
-                dv/model/eu_case_cm_stress.c dv/model/eu_case_cm_close.c
+                dv/model/eu_case_cm_stress.c dv/model/eu_case_cm_close.c dv/model/eu_case_dar.c
 MODEL_CFLAGS := -O2 -Wall -Wextra -Iinclude -Idv/model
 TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
 
@@ -30,7 +30,7 @@ TOP_BUILD_FLAGS  ?= -j 3 -MAKEFLAGS OPT_FAST=$(TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(
                     -MAKEFLAGS OPT_SLOW=$(TB_OPT_SLOW)
 
 TOP_TB_DEPS      := $(TOP_TB_SRC) $(TOP_BIND_SRC) dv/top/eu_regs.svh dv/top/tb_random.svh dv/top/tb_sweep.svh dv/top/tb_ring4k.svh \
-                    dv/top/tb_ang_abort.svh dv/top/tb_cm.svh dv/top/tb_cm_stress.svh dv/top/tb_cm_close.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
+                    dv/top/tb_ang_abort.svh dv/top/tb_cm.svh dv/top/tb_cm_stress.svh dv/top/tb_cm_close.svh dv/top/tb_dar.svh $(MODEL_SRC) dv/model/eu_dpi.c $(MODEL_HDR) \
                 $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null) \
                 $(VERIF_RTL_F)
 
@@ -195,6 +195,33 @@ list-cm-tests:
 	@echo $(CM_TESTS) $(CM_BUDGET_TESTS)
 
 # =============================================================================
+# Doppler ambiguity resolution
+# =============================================================================
+
+# Rings of 256-byte descriptors in which job A leaves its power map and job B
+# resolves its folds against it, each job compared with the model. The random
+# rings are the clutter-map rings with DAR fields drawn as well.
+TOP_DAR_TESTS    := dar_folds dar_ratio dar_wrap dar_hits dar_features dar_ang12 dar_limit \
+                    dar_slices dar_scale
+DAR_RANDOM_SEEDS := 1 2
+DAR_TESTS        := $(addprefix top_,$(TOP_DAR_TESTS)) $(addprefix top_dar_random_,$(DAR_RANDOM_SEEDS))
+
+.PHONY: $(DAR_TESTS) list-dar-tests
+
+TESTS += $(DAR_TESTS)
+
+$(addprefix top_,$(TOP_DAR_TESTS)): top_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)
+
+$(addprefix top_dar_random_,$(DAR_RANDOM_SEEDS)): top_dar_random_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=dar_random +SEED=$* \
+	  +verilator+seed+$* +verilator+rand+reset+2 $(COV_RUN)
+
+list-dar-tests:
+	@echo $(DAR_TESTS)
+
+# =============================================================================
 # Frame job, outside the test command
 # =============================================================================
 
@@ -205,3 +232,33 @@ list-cm-tests:
 top_frame: $(VERIF_OBJ)/Vtb_top
 	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=frame +SEED=$(VERIF_SEED) \
 	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2
+
+# =============================================================================
+# Ambiguity resolution: errors, aborts, reset, validation and budget
+# =============================================================================
+
+# Rules 23 to 28 at and past their limits, DAR read errors at several
+# placements with record writes outstanding and on the fetch beat at 0xB0,
+# aborts swept over a DAR job, a reset with DAR reads in flight, and the
+# range-pass budget. make list-dar-err-tests names them.
+TOP_DAR_ERR_TESTS := dar_validation dar_err_sweep dar_abort_sweep dar_reset dar_perf
+DAR_ERR_TESTS     := $(addprefix top_,$(TOP_DAR_ERR_TESTS))
+
+.PHONY: $(DAR_ERR_TESTS) list-dar-err-tests perf_dar
+
+TESTS += $(DAR_ERR_TESTS)
+
+$(VERIF_LIB) $(VERIF_DIR)/eu_selftest: dv/model/eu_case_dar_err.c
+$(VERIF_OBJ)/Vtb_top: dv/top/tb_dar_err.svh dv/model/eu_case_dar_err.c
+
+$(DAR_ERR_TESTS): top_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)
+
+list-dar-err-tests:
+	@echo $(DAR_ERR_TESTS)
+
+# Range-pass cycles with DAR_EN at H = 16 against the same job without
+# (limit +10%), and with SNAP_EN at C = 192 (reported)
+perf_dar: top_dar_perf
+	@grep -h 'DAR PERF' $(BUILD)/top_dar_perf/test.log
