@@ -5,7 +5,8 @@ cube of up to 1,024 range bins, 512 chirps and 256 virtual channels over one
 AXI4 manager, writes a windowed Doppler cube, a channel-integrated power map
 with Doppler CFAR decisions and a list of CFAR-confirmed detections with
 optional channel snapshots and azimuth and elevation estimates, and can
-test every cell against its own clutter history across frames. It is
+test every cell against its own clutter history across frames and resolve
+the Doppler fold of every detection from a second chirp configuration. It is
 programmed over APB4 through a descriptor ring in memory and runs at two
 complex samples per cycle, for a 425 MHz clock on ASAP7.
 
@@ -62,12 +63,22 @@ complex samples per cycle, for a 425 MHz clock on ASAP7.
   the updated words in lent banks 26 to 31 and writes them through eu_wr's
   power-map client, so it adds no SRAM. Jobs
   without CM_EN run as in release 1.1.
+- Doppler ambiguity resolution (DAR_EN, 256-byte descriptors): a job B
+  tests 2 to 16 fold hypotheses of every record's Doppler bin against the
+  power map and Doppler decisions that a job A of another chirp
+  configuration left in memory, three cells per hypothesis, and writes the
+  chosen fold, DAR_HIT and DAR_MULTI into bits 15:10 of record word 0. With
+  ANG_EN the TDM rotation uses the unfolded bin. eu_dar reads the cells
+  through eu_det's gather client, record by record ahead of the record
+  writes, with a shift-and-add product in place of a multiplier, and adds
+  no SRAM. Descriptors without DAR_EN fetch, run and count cycles as in
+  release 1.2.
 
 The specification is doc/interface.rst, the microarchitecture
 doc/architecture.rst and the review of the plan doc/design_review.rst.
-Software sees the block through include/eu_regs.h. VERSION reads 1.2.
+Software sees the block through include/eu_regs.h. VERSION reads 1.3.
 No release is declared yet. The known issues list what keeps releases 1.0,
-1.1 and 1.2 open.
+1.1, 1.2 and 1.3 open.
 
 ## Layout
 
@@ -102,7 +113,7 @@ only the files its fault changes. The targets are listed below.
 | Target | What it runs |
 |---|---|
 | lint | Verilator -Wall and slang on the simulation and synthesis builds |
-| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall*, the error and abort sweep top_cm_err_sweep and the odd-row test top_cm_comb_odd among them), the Doppler-drain test top_dc_drain and tb_cm, with assertions, the bound formal properties, the lent-bank read-before-write checker and the pass-drain checker on |
+| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall*, the error and abort sweep top_cm_err_sweep and the odd-row test top_cm_comb_odd among them), the Doppler-drain test top_dc_drain, tb_cm, the ambiguity-resolution tests top_dar_* (two random rings top_dar_random_1 and 2 among them) and tb_dar, with assertions, the bound formal properties, the lent-bank read-before-write checker and the pass-drain checker on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
 | formal | 22 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci, the borrowers' requests where they meet on eu_nci's loan port, the bank loans of eu_ang and eu_cm, the registered bank requests of eu_nci, the bank addressing of eu_ang's engine, and eu_cm's prefetch queue and map writer (word order and data, credits, bank meetings), each with its run time against its 1,200-s limit in the summary |
