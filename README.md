@@ -139,15 +139,20 @@ fixed seeds.
 | Same at a fixed read latency of 120, no stalls | reported | +34.3% (1,098 against 818 cycles) | `make top_ang_perf_fixed` |
 | Same with a 4 x 128 grid, read latency 120 to 200 | reported | +85.3% (2,270 against 1,225 cycles) | `make top_ang_perf_wide` |
 | Angle FFT error power below a full-scale tone's bin, A = 128, against NumPy | at least 80 dB, as for the Doppler FFT | 90.9 dB | `make stats_ang` |
+| Range pass with DAR_EN at H = 16 against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, 64 targets at random cells, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.8% (86,185 against 85,533 cycles), all 64 targets at their true fold | `make top_dar_perf` |
+| Same job with SNAP_EN at C = 192 | reported | +12.6% (110,215 against 97,862 cycles) | `make perf_dar` |
+| Detected targets given their true fold by the model, D_A = D_B = 128, H = 8, ρ = 18,432 (hypotheses 16 bins apart), velocities uniform over the folds, 20 dB above the noise in both configurations | at least 90% | 100.0% (1,024 of 1,024) | `make stats_dar` |
 | Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,728 against 85,406 cycles) | `make top_cm_perf` |
 | False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 150 s | `make top_cm_false_alarm` |
 | Clutter-map multiplier α_cm at W = 3, Monte Carlo (10^6 trials) against the closed form of the single-pole clutter map | within 10% | +0.81% (12.356 against 12.257) | `make stats_cm_alpha` |
-| eu_ang standard-cell area | at most 3,000 µm² | 2,925.2 µm² | `make synth` |
-| eu_cm standard-cell area | at most 1,300 µm² | 1,285.5 µm² | `make synth` |
+| eu_ang standard-cell area | at most 3,000 µm² | 3,021.7 µm², missed (see the known issues) | `make synth` |
+| eu_cm standard-cell area | at most 1,300 µm² | 1,290.4 µm² | `make synth` |
+| eu_dar standard-cell area | at most 700 µm² | 417.1 µm² | `make synth` |
+| Growth of the block for ambiguity resolution (eu_dar and its additions to eu_det, eu_ang, eu_job and the glue), against the make synth of f81f6ff | at most 900 µm² | 702.8 µm² (38,598.8 against 37,896.0) | `make synth` |
 | Growth of the block for clutter-map CFAR (eu_cm and its additions to eu_rd, eu_job, eu_thr, eu_nci and the glue) | at most 1,800 µm² | 1,609.2 µm² (commit 26de5c5) | `make synth` |
-| SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles or clutter maps | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 37,896.0 µm² | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +364.0 ps | `make synth` |
+| SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles, clutter maps or ambiguity resolution | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 38,598.8 µm² | `make synth` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +357.5 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlist of f81f6ff) | `make gate_x` |
 | top_ca_small on the make synth netlist, Verilator | passes | not run on the current netlist (passed on the netlist of the RTL at commit 67112a8) | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 4,072 of 4,084 lines, 98.8% of branches | `make coverage` |
@@ -196,25 +201,31 @@ and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area, the area of eu_cm or SRAM is above its limit or any path
 has less than 235 ps of setup slack. Hold is not checked before the clock
-tree is built. At commit f81f6ff, whose RTL is the current one, it took 38
+tree is built. At commit 81eb8ab, whose RTL is the current one, it took 19
 minutes on the loaded 8-core machine and passed. The units are listed below
-(eu_top's glue adds 84.2 µm²).
+(eu_top's glue adds 88.0 µm²).
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
 |---|---|---|---|
-| eu_cfe | 10,194.2 | 8,667 | 364.0 |
-| eu_fft | 8,938.5 | 4,901 | 959.5 |
-| eu_nci | 3,191.0 | 1,945 | 797.5 |
-| eu_ang | 2,946.8 | 1,770 | 934.0 |
-| eu_ct | 2,386.0 | 2,341 | 776.5 |
-| eu_rd | 2,154.5 | 2,858 | 1,036.6 |
-| eu_det | 1,593.7 | 2,251 | 902.0 |
-| eu_wr | 1,508.0 | 2,129 | 1,036.0 |
-| eu_pk | 1,361.2 | 1,207 | 1,306.6 |
-| eu_thr | 1,335.1 | 1,248 | 1,217.5 |
-| eu_cm | 1,285.5 | 1,132 | 655.0 |
-| eu_job | 917.4 | 1,311 | 905.5 |
-| Total | 37,896.0 | 31,761 | 364.0 |
+| eu_cfe | 10,220.0 | 8,667 | 357.5 |
+| eu_fft | 8,908.5 | 4,901 | 956.6 |
+| eu_nci | 3,198.2 | 1,945 | 794.6 |
+| eu_ang | 3,021.7 | 1,782 | 856.4 |
+| eu_ct | 2,383.6 | 2,341 | 809.4 |
+| eu_rd | 2,154.5 | 2,858 | 1,035.1 |
+| eu_det | 1,703.6 | 2,352 | 869.7 |
+| eu_wr | 1,504.7 | 2,129 | 1,079.3 |
+| eu_pk | 1,361.2 | 1,207 | 1,298.2 |
+| eu_thr | 1,335.1 | 1,248 | 1,196.6 |
+| eu_cm | 1,290.4 | 1,132 | 683.9 |
+| eu_job | 1,012.4 | 1,457 | 899.1 |
+| eu_dar | 417.1 | 340 | 1,176.6 |
+| Total | 38,598.8 | 32,360 | 357.5 |
+
+Ambiguity resolution adds 702.8 µm² to the make synth of f81f6ff: eu_dar
+(417.1 µm²), 109.9 µm² to eu_det, 95.0 µm² to eu_job and 74.9 µm² to eu_ang,
+whose TDM rotation product widened from 23 to 27 bits for the unfolded bin.
+The other units moved by up to 30 µm² with their RTL unchanged.
 
 In the make synth of commit 26de5c5, against the one before clutter-map CFAR
 (35,687.3 µm²), the feature adds eu_cm (1,285.5 µm²), 125.8 µm² to eu_rd, 92.1 µm² to eu_job, 32.1 µm² to
