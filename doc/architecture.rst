@@ -733,14 +733,21 @@ flush wait for eu_dar as for every other unit.
 9.2 Hypothesis pipeline
 -----------------------
 
-Record cells wait in a queue of a few entries. For the record at its head,
-eu_dar steps through the hypotheses one at a time in visiting order. For
-each it forms u = k_s + n·D_B, the product u·ρ in one pipelined multiplier
-of 14 bits signed by 20 bits unsigned, and a = ((u·ρ + 2^13) >>> 14) mod D_A,
-which is the low DAR_LOG2D bits of the shifted sum. The first bin
-(a - 1) mod D_A shows whether the three bins wrap past D_A - 1. The start
-address DAR_PM_BASE + bin·DAR_ROW_STRIDE + 4r is 40 bits wide and is formed
-in pipeline stages of its own.
+Record cells wait in a queue of two entries, beside the record being
+worked on. eu_dar has no multiplier. For the record it works on, it forms
+k_s·ρ by shift and add over eight cycles, and then steps through the
+hypotheses in visiting order, adding or subtracting the shifted ρ·D_B for
+each, so u_n·ρ = k_s·ρ + n·D_B·ρ is exact without a product per hypothesis.
+Only bits 22:0 of u_n·ρ + 2^13 can reach a bin, because D_A is at most 512,
+so one 23-bit adder suffices. a_n is the low DAR_LOG2D bits of the sum
+shifted by 14. The first bin (a_n - 1) mod D_A shows whether the three bins
+wrap past D_A - 1. bin·DAR_ROW_STRIDE is formed by shift and add, one bit a
+cycle over nine cycles, and the sum with DAR_PM_BASE and 4r is registered
+into the command, so the next hypothesis starts while the command waits.
+A hypothesis takes nine cycles, three for each of its single-beat reads,
+and one more where its bins wrap, so a record takes 144 cycles at H = 16.
+Four result credits hold the read-ahead to four records, so every returned
+beat finds a place for its result.
 
 9.3 Commands
 ------------
@@ -804,9 +811,10 @@ A flush empties the record queue, the hypothesis pipeline, the count of
 beats still to come and the result queue. eu_det stops routing beats to
 eu_dar, and eu_rd discards the data of the outstanding reads. An error
 response on a DAR read reaches eu_job through eu_rd as any gather error does,
-and the beat carries the error flag. Such a beat is never scored into a
-result, so a record whose DAR read failed is never issued, as a snapshot
-beat with the flag is never sent. The record counter of eu_det therefore
+and the beat carries the error flag. eu_det sees the flag on the beat it
+routes to eu_dar and issues no further record until the flush, so a record
+whose DAR read failed is never written, as one whose snapshot beat carries
+the flag is never written. The record counter of eu_det therefore
 keeps counting acknowledged record writes in order and needs no change.
 
 9.7 Budgets
