@@ -408,7 +408,10 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. A second run needs the machine's memory alone for several hours (about 19 GB, judging by eu_nci's 19.1 GB for 75,788 cells), which went to eu_nci's detailed routing, eu_rd's layout, the gate-level build and the test suite, so it was not started. This keeps release 1.2 undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Units not laid out on their current RTL | eu_rd (its clutter-map additions) changed after its passing run at bbac941. Its run at b6e840b was stopped by the kernel's out-of-memory kill in detailed routing after 98 minutes (5.96 GB), beside eu_nci's detailed routing and two CI runs, and is being continued from its saved global route. eu_fft whole has not passed either (its own row). |
+| Units not laid out on their current RTL | eu_rd (its clutter-map additions) changed after its passing run at bbac941. Its run at b6e840b was stopped by the kernel's out-of-memory kill in detailed routing after 98 minutes (5.96 GB), beside eu_nci's detailed routing and two CI runs, and is being continued from its saved global route. eu_job, eu_det and eu_ang changed for ambiguity resolution after their runs in the table, and eu_dar has not been laid out. eu_fft whole has not passed either (its own row). |
+| eu_ang area | make synth at 81eb8ab gives eu_ang 3,021.7 µm² against its budget of 3,000 µm², 74.9 µm² more than at f81f6ff, because its TDM rotation product widened from 23 to 27 bits for the unfolded bin of ambiguity resolution. It has not been brought back under the budget. |
+| Closure of ambiguity resolution | The DAR path has no cover points of its own, eu_dar has no mutants in the table and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only), and neither eu_dar nor the units it changed have been laid out. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
+| DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 12.6% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | Eight-core CI time | `.ci/run` has not been timed on an idle eight-core machine at the current commit. With eight jobs on six cores shared with eu_nci's layout and other runs it took 63 min 48 s, against the aim of about 30 minutes. Its mutant step reports 16 to 17 minutes of a two-core machine. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (19.1 GB for 75,788), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. Its first run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step. The second was continued from that run's placement (32,651 cells, the RTL of eu_cfe_list unchanged since) and stopped in the clock-tree step's timing repair, to leave the machine to the test suite. Repair had taken WC setup slack from -730.1 to -651.8 ps in 1,380 iterations, and every worst endpoint was a bit of the enter_lead_rank_o output. That output is combinational from the enter_lead_i input, so alone it gets only the 40% of the period that the unit SDC's input and output delays leave, while inside eu_cfe the path runs from the register c_enter_lead_q through the list into eu_cfe_rank, and make synth of the block gives eu_cfe's worst path +357.5 ps. A layout of eu_cfe at RefMax 32, which would time that path as it is built, was not run. The miss is listed with -651.8 ps, from a run that did not reach routing, and keeps release 1.2 undeclared |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
