@@ -274,7 +274,7 @@ their run times are the sums of the pieces.
 | Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
 |---|---|---|---|---|---|---|---|---|
 | eu_job | full | 10,078 | 1,147.6 | +740.0 / +34.4 | +847.1 / +18.3 | 81 min | f81f6ff | pass |
-| eu_rd | full | 20,241 | 2,389.2 | +405.9 / +47.2 | +764.0 / +20.0 | 193 min | bbac941 | pass |
+| eu_rd | full | 21,197 | 2,484.9 | +451.7 / +48.4 | +718.1 / +19.7 | 107 min | b6e840b | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
 | eu_nci | full | 75,788 | 6,264.9 | +27.9 / +65.6 | +529.5 / +16.9 | 260 min | b6e840b | pass |
@@ -364,8 +364,13 @@ use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
 the run in the table.
 
 The RTL that each run laid out is the current RTL of the unit's folder,
-except for eu_rd, whose RTL changed after its run in the table (see the
-known issues). The eu_job, eu_thr and eu_cm runs of commits f81f6ff,
+except for eu_job, eu_det and eu_ang, which changed for ambiguity resolution
+after their runs (see the known issues). eu_rd's run of its current RTL
+(commit b6e840b) was stopped by the out-of-memory kill in detailed routing
+beside eu_nci's, and its detailed routing was run again from the saved
+global route on three threads. The row gives the 49 minutes to global
+routing and the 58 minutes from there to the final report, and it peaked at
+5.9 GB. The eu_job, eu_thr and eu_cm runs of commits f81f6ff,
 b6e840b and 7ac0465 ran side by side with 2 cores each, beside eu_nci's run,
 make synth and the test suite, and peaked at 3.1, 3.5 and 4.4 GB. eu_cm's
 2,574 ports need a longer core edge than the 40% utilization of config.mk
@@ -408,7 +413,7 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. A second run needs the machine's memory alone for several hours (about 19 GB, judging by eu_nci's 19.1 GB for 75,788 cells), which went to eu_nci's detailed routing, eu_rd's layout, the gate-level build and the test suite, so it was not started. This keeps release 1.2 undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Units not laid out on their current RTL | eu_rd (its clutter-map additions) changed after its passing run at bbac941. Its run at b6e840b was stopped by the kernel's out-of-memory kill in detailed routing after 98 minutes (5.96 GB), beside eu_nci's detailed routing and two CI runs, and is being continued from its saved global route. eu_job, eu_det and eu_ang changed for ambiguity resolution after their runs in the table, and eu_dar has not been laid out. eu_fft whole has not passed either (its own row). |
+| Units not laid out on their current RTL | eu_job, eu_det and eu_ang changed for ambiguity resolution after their runs in the table, and eu_dar has not been laid out. eu_fft whole has not passed either (its own row). |
 | eu_ang area | make synth at 81eb8ab gives eu_ang 3,021.7 µm² against its budget of 3,000 µm², 74.9 µm² more than at f81f6ff, because its TDM rotation product widened from 23 to 27 bits for the unfolded bin of ambiguity resolution. It has not been brought back under the budget. |
 | Closure of ambiguity resolution | The DAR path has no cover points of its own, eu_dar has no mutants in the table and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only), and neither eu_dar nor the units it changed have been laid out. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 12.6% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
