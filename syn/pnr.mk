@@ -5,7 +5,7 @@
 # The whole design is too large to route here, so each unit is laid out alone.
 # eu_cfe and eu_fft are laid out whole in the reduced build of EU_REDUCED
 # (RefMax 8, 64 points), and eu_fft's parts again at full size.
-PNR_ALL     := eu_thr eu_job eu_pk eu_det eu_ct eu_nci eu_rd eu_wr eu_cfe eu_fft eu_ang eu_cm
+PNR_ALL     := eu_thr eu_job eu_pk eu_det eu_ct eu_nci eu_rd eu_wr eu_cfe eu_fft eu_ang eu_cm eu_dar
 PNR_UNITS   ?= $(PNR_ALL)
 PNR_REDUCED ?= eu_cfe eu_fft
 PNR_CORES   ?= 4
