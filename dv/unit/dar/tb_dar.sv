@@ -198,6 +198,7 @@ module tb_dar;
   int unsigned hyp_gaps;
   int unsigned split_cmds;
   bit          start_pending;
+  bit          results_full_seen;
   logic        boot_reset;
   logic        traffic_reset;
 
@@ -817,6 +818,30 @@ module tb_dar;
     end
   endtask
 
+  // Results held back by eu_det until the result queue is full, so the
+  // read-ahead stops on its credits
+  task automatic directed_results_full();
+    case_t c;
+    c = quiet_case("results full, H 2", 1, 9, 8, 18432);
+    c.hit_rate  = 100;
+    c.records   = 24;
+    c.req_gap   = 0;
+    c.cmd_stall = 0;
+    c.res_stall = 99;
+    c.beat_gap  = 0;
+    c.lat_min   = 20;
+    c.lat_max   = 20;
+    results_full_seen = 1'b0;
+    dar_mem_setup(13, c.hit_rate, PowerFull);
+    random_records(c);
+    run_case(c);
+    if (!results_full_seen) fail("the result queue never filled");
+  endtask
+
+  always @(posedge clk) begin
+    if (32'(u_dut.res_count) == 4) results_full_seen <= 1'b1;
+  end
+
   // A flush, then a reset, in each phase of eu_dar
   task automatic directed_stops();
     stop_e stops[] = '{
@@ -898,6 +923,7 @@ module tb_dar;
     directed_sizes();
     directed_rate(4);
     directed_rate(1);
+    directed_results_full();
     directed_stops();
 
     for (int i = 0; i < count; i++) begin
