@@ -246,7 +246,7 @@ and maximum delays on every port, no exceptions), at the WC and BC corners.
 eu_top as a whole is not laid out, because its 310,743 cells are about
 four times the 75,788 of eu_nci, whose layout peaked at 19.1 GB of the
 machine's 23 GB. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
-eu_nci, eu_rd, eu_wr, eu_ang and eu_cm are laid out at full size, and eu_cfe and
+eu_nci, eu_rd, eu_wr, eu_ang, eu_cm and eu_dar are laid out at full size, and eu_cfe and
 eu_fft whole in the EU_REDUCED build (RefMax 8, 64 points). eu_fft is also
 laid out at full size (512 points) by its parts (`make pnr-eu_fft_parts`),
 each with the parameters it has in eu_fft: the window, the nine butterfly
@@ -284,6 +284,7 @@ their run times are the sums of the pieces.
 | eu_det | full | 16,667 | 1,947.9 | +249.0 / +45.1 | +615.3 / +17.6 | 137 min | af856d5 | pass |
 | eu_ang | full | 29,435 | 3,355.2 | +509.5 / +54.9 | +740.7 / +15.1 | 159 min | af856d5 | pass |
 | eu_cm | full | 14,353 | 1,541.2 | +200.2 / +38.6 | +634.5 / +17.3 | 141 min | 7ac0465 | pass |
+| eu_dar | full | 4,830 | 521.1 | +565.1 / +27.7 | +866.4 / +18.5 | 29 min | 24e283d | pass |
 | eu_fft_window | 512 points | 9,408 | 998.1 | +444.4 / +41.3 | +782.7 / +18.0 | 100 min | 82adbdc | pass |
 | eu_fft_stage0 | 512 points | 1,618 | 166.2 | +859.0 / +53.6 | +1,283.3 / +24.2 | 20 min | a3fb3f6 | pass |
 | eu_fft_stage1 | 512 points | 1,697 | 178.4 | +744.2 / +70.7 | +1,215.2 / +24.3 | 8 min | 82adbdc | pass |
@@ -413,9 +414,9 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. A second run needs the machine's memory alone for several hours (about 19 GB, judging by eu_nci's 19.1 GB for 75,788 cells), which went to eu_nci's detailed routing, eu_rd's layout, the gate-level build and the test suite, so it was not started. This keeps release 1.2 undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Units not laid out on their current RTL | eu_job, eu_det and eu_ang changed for ambiguity resolution after their runs in the table, and eu_dar has not been laid out. eu_fft whole has not passed either (its own row). |
+| Units not laid out on their current RTL | eu_job, eu_det and eu_ang changed for ambiguity resolution after their runs in the table. eu_fft whole has not passed either (its own row). |
 | eu_ang area | make synth at 81eb8ab gives eu_ang 3,021.7 µm² against its budget of 3,000 µm², 74.9 µm² more than at f81f6ff, because its TDM rotation product widened from 23 to 27 bits for the unfolded bin of ambiguity resolution. It has not been brought back under the budget. |
-| Closure of ambiguity resolution | The DAR path has no cover points of its own, eu_dar has no mutants in the table and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only), and neither eu_dar nor the units it changed have been laid out. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
+| Closure of ambiguity resolution | The DAR path has no cover points of its own, eu_dar has no mutants in the table and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only), and the units it changed (eu_job, eu_det and eu_ang) have not been laid out again. eu_dar's own layout passed. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 12.6% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | Eight-core CI time | `.ci/run` has not been timed on an idle eight-core machine at the current commit. With eight jobs on six cores shared with eu_nci's layout and other runs it took 63 min 48 s, against the aim of about 30 minutes. Its mutant step reports 16 to 17 minutes of a two-core machine. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (19.1 GB for 75,788), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. Its first run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step. The second was continued from that run's placement (32,651 cells, the RTL of eu_cfe_list unchanged since) and stopped in the clock-tree step's timing repair, to leave the machine to the test suite. Repair had taken WC setup slack from -730.1 to -651.8 ps in 1,380 iterations, and every worst endpoint was a bit of the enter_lead_rank_o output. That output is combinational from the enter_lead_i input, so alone it gets only the 40% of the period that the unit SDC's input and output delays leave, while inside eu_cfe the path runs from the register c_enter_lead_q through the list into eu_cfe_rank, and make synth of the block gives eu_cfe's worst path +357.5 ps. A layout of eu_cfe at RefMax 32, which would time that path as it is built, was not run. The miss is listed with -651.8 ps, from a run that did not reach routing, and keeps release 1.2 undeclared |
