@@ -371,7 +371,8 @@ after their runs (see the known issues). eu_rd's run of its current RTL
 beside eu_nci's, and its detailed routing was run again from the saved
 global route on three threads. The row gives the 49 minutes to global
 routing and the 58 minutes from there to the final report, and it peaked at
-5.9 GB. The eu_job, eu_thr and eu_cm runs of commits f81f6ff,
+5.9 GB. eu_dar's run at 24e283d, whose RTL is the current one, ran on two
+threads beside the test suite and peaked at 3.6 GB. The eu_job, eu_thr and eu_cm runs of commits f81f6ff,
 b6e840b and 7ac0465 ran side by side with 2 cores each, beside eu_nci's run,
 make synth and the test suite, and peaked at 3.1, 3.5 and 4.4 GB. eu_cm's
 2,574 ports need a longer core edge than the 40% utilization of config.mk
