@@ -139,8 +139,8 @@ fixed seeds.
 | Same at a fixed read latency of 120, no stalls | reported | +34.3% (1,098 against 818 cycles) | `make top_ang_perf_fixed` |
 | Same with a 4 x 128 grid, read latency 120 to 200 | reported | +85.3% (2,270 against 1,225 cycles) | `make top_ang_perf_wide` |
 | Angle FFT error power below a full-scale tone's bin, A = 128, against NumPy | at least 80 dB, as for the Doppler FFT | 90.9 dB | `make stats_ang` |
-| Range pass with DAR_EN at H = 16 against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, 64 targets at random cells, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.8% (86,185 against 85,533 cycles), all 64 targets at their true fold | `make top_dar_perf` |
-| Same job with SNAP_EN at C = 192 | reported | +12.6% (110,215 against 97,862 cycles) | `make perf_dar` |
+| Range pass with DAR_EN at H = 16 against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, 64 targets at random cells, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.8% (86,165 against 85,457 cycles), all 64 targets at their true fold | `make top_dar_perf` |
+| Same job with SNAP_EN at C = 192 | reported | +14.9% (110,714 against 96,384 cycles) | `make perf_dar` |
 | Detected targets given their true fold by the model, D_A = D_B = 128, H = 8, ρ = 18,432 (hypotheses 16 bins apart), velocities uniform over the folds, 20 dB above the noise in both configurations | at least 90% | 100.0% (1,024 of 1,024) | `make stats_dar` |
 | Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,728 against 85,406 cycles) | `make top_cm_perf` |
 | False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 150 s | `make top_cm_false_alarm` |
@@ -155,8 +155,8 @@ fixed seeds.
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +357.5 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlists of f81f6ff and 81eb8ab) | `make gate_x` |
 | top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of f81f6ff (the RTL before ambiguity resolution), not run on that of 81eb8ab | `make gate_sim` |
-| Line and branch coverage of rtl/ | at least 90% each | 4,072 of 4,084 lines, 98.8% of branches | `make coverage` |
-| Test-plan cover points | every point hit | 326 of 326, one of them excluded with its reason | `make coverage` |
+| Line and branch coverage of rtl/ | at least 90% each | 4,380 of 4,393 lines, 98.9% of branches | `make coverage` |
+| Test-plan cover points | every point hit | 347 of 347, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1, every other process moved to the other six), clean clone, empty HOME | at most 80 min (CI limit) | 68 min 24 s, passed, at commit 371fe7c | `.ci/run` |
 | `.ci/run` with all eight cores' jobs, clean clone, empty HOME, run on six cores beside the eu_nci, eu_job and eu_cm layouts, make synth and the two-core run | about 30 min, the requirements' aim for CI | 63 min 48 s, passed, at commit f81f6ff (23 min 31 s at 450a113 beside lighter runs) | `.ci/run` |
@@ -166,7 +166,7 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| eu_job | 100.0% | 99.8% |
+| eu_job | 100.0% | 99.6% |
 | eu_rd | 100.0% | 91.8% |
 | eu_wr | 100.0% | 100.0% |
 | eu_ct | 99.7% | 99.4% |
@@ -176,14 +176,19 @@ exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
 | eu_cm | 100.0% | 100.0% |
 | eu_thr | 100.0% | 100.0% |
 | eu_pk | 100.0% | 100.0% |
-| eu_det | 100.0% | 99.3% |
+| eu_det | 100.0% | 99.6% |
 | eu_ang | 98.4% | 97.8% |
-| common | 100.0% | 98.9% |
+| eu_dar | 99.5% | 99.6% |
+| common | 100.0% | 99.1% |
 
-Every row comes from the current RTL. The rows of the test command's
-targets come from the eight-core `.ci/run` in the table, at commit f81f6ff,
-and top_ang_perf_fixed, top_ang_perf_wide and top_frame were run on the same
-build. make synth and make gate_x ran at the same commit. The
+Every row comes from the current RTL unless it names a commit. The rows of
+the test command's targets come from the eight-core `.ci/run` in the table,
+at commit 478da31. top_ang_perf_fixed, top_ang_perf_wide and top_frame were
+run at f81f6ff, before ambiguity resolution. Without DAR_EN the current RTL
+gives the same cycle counts in every test compared (top_perf_d512,
+top_ang_perf, top_cm_perf, top_snapshots and others), but those three were
+not run again. make synth and make gate_x ran at 81eb8ab, whose RTL is the
+current one. The
 Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
 7,631 with it, before eu_fft's outputs were registered.
 
@@ -418,7 +423,7 @@ weaknesses that a user should know of.
 | Units not laid out on their current RTL | eu_job, eu_det and eu_ang changed for ambiguity resolution after their runs in the table. eu_fft whole has not passed either (its own row). |
 | eu_ang area | make synth at 81eb8ab gives eu_ang 3,021.7 µm² against its budget of 3,000 µm², 74.9 µm² more than at f81f6ff, because its TDM rotation product widened from 23 to 27 bits for the unfolded bin of ambiguity resolution. It has not been brought back under the budget. |
 | Closure of ambiguity resolution | The DAR path has no cover points of its own, eu_dar has no mutants in the table and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only), and the units it changed (eu_job, eu_det and eu_ang) have not been laid out again. eu_dar's own layout passed. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
-| DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 12.6% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
+| DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | Eight-core CI time | `.ci/run` has not been timed on an idle eight-core machine at the current commit. With eight jobs on six cores shared with eu_nci's layout and other runs it took 63 min 48 s, against the aim of about 30 minutes. Its mutant step reports 16 to 17 minutes of a two-core machine. |
 | eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (19.1 GB for 75,788), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. Its first run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step. The second was continued from that run's placement (32,651 cells, the RTL of eu_cfe_list unchanged since) and stopped in the clock-tree step's timing repair, to leave the machine to the test suite. Repair had taken WC setup slack from -730.1 to -651.8 ps in 1,380 iterations, and every worst endpoint was a bit of the enter_lead_rank_o output. That output is combinational from the enter_lead_i input, so alone it gets only the 40% of the period that the unit SDC's input and output delays leave, while inside eu_cfe the path runs from the register c_enter_lead_q through the list into eu_cfe_rank, and make synth of the block gives eu_cfe's worst path +357.5 ps. A layout of eu_cfe at RefMax 32, which would time that path as it is built, was not run. The miss is listed with -651.8 ps, from a run that did not reach routing, and keeps release 1.2 undeclared |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
