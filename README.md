@@ -22,6 +22,8 @@ complex samples per cycle, for a 425 MHz clock on ASAP7.
                      ├─────┼────────────────────────────┘ (window client, lent banks)
                      │     ▼ confirmed detections
                      └──► eu_det ◄──► eu_ang (angles, in eu_nci's lent banks)
+                           ▲   │
+                        eu_dar │ (fold of every record, cells read through eu_det)
                                │
    AXI AW/W/B ◄── eu_wr ◄──────┴────── Doppler cube, power map, clutter map,
                                        records and snapshots, completion
