@@ -416,7 +416,7 @@ without the bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
 
-The items below keep releases 1.0, 1.1 and 1.2 undeclared or are
+The items below keep releases 1.0, 1.1, 1.2 and 1.3 undeclared or are
 weaknesses that a user should know of.
 
 | Item | Reason |
@@ -427,7 +427,7 @@ weaknesses that a user should know of.
 | Closure of ambiguity resolution | The DAR path has no cover points of its own, eu_dar has no mutants in the table and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only), and the units it changed (eu_job, eu_det and eu_ang) have not been laid out again. eu_dar's own layout passed. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` took 35 min 15 s with eight jobs at commit 478da31, beside one layout on two threads, against the aim of about 30 minutes. It has not been timed on two cores since ambiguity resolution added its tests (68 min 24 s at 371fe7c, against the limit of 80 minutes). Its mutant step reports 19 minutes of a two-core machine. |
-| eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (19.1 GB for 75,788), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. Its first run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step. The second was continued from that run's placement (32,651 cells, the RTL of eu_cfe_list unchanged since) and stopped in the clock-tree step's timing repair, to leave the machine to the test suite. Repair had taken WC setup slack from -730.1 to -651.8 ps in 1,380 iterations, and every worst endpoint was a bit of the enter_lead_rank_o output. That output is combinational from the enter_lead_i input, so alone it gets only the 40% of the period that the unit SDC's input and output delays leave, while inside eu_cfe the path runs from the register c_enter_lead_q through the list into eu_cfe_rank, and make synth of the block gives eu_cfe's worst path +357.5 ps. A layout of eu_cfe at RefMax 32, which would time that path as it is built, was not run. The miss is listed with -651.8 ps, from a run that did not reach routing, and keeps release 1.2 undeclared |
+| eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (19.1 GB for 75,788), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. Its first run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step. The second was continued from that run's placement (32,651 cells, the RTL of eu_cfe_list unchanged since) and stopped in the clock-tree step's timing repair, to leave the machine to the test suite. Repair had taken WC setup slack from -730.1 to -651.8 ps in 1,380 iterations, and every worst endpoint was a bit of the enter_lead_rank_o output. That output is combinational from the enter_lead_i input, so alone it gets only the 40% of the period that the unit SDC's input and output delays leave, while inside eu_cfe the path runs from the register c_enter_lead_q through the list into eu_cfe_rank, and make synth of the block gives eu_cfe's worst path +357.5 ps. A layout of eu_cfe at RefMax 32, which would time that path as it is built, was not run. The miss is listed with -651.8 ps, from a run that did not reach routing, and keeps release 1.2 undeclared. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
 | Gate-level simulation of the current netlist | `make gate_sim` passed on the make synth netlist of f81f6ff, the RTL of release 1.2, and has not run on that of 81eb8ab with ambiguity resolution (make gate_x has). |
