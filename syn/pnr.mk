@@ -29,15 +29,21 @@ PNR_PARTS_eu_fft_parts := eu_fft_window $(addprefix eu_fft_stage,$(FFT_STAGES)) 
 # the machine's 24 GB, judging by the peaks of eu_nci and eu_ct, so it is laid
 # out at RefMax 32 (EU_REFMAX32), whose sorted-list update at N = 64 has the
 # fan-out that the reduced build's RefMax 8 does not.
-PNR_EXTRA := eu_cfe_list
+PNR_EXTRA := eu_cfe_list eu_cfe32
 PNR_DEFINE_eu_cfe_list := -D EU_REFMAX32
+
+# eu_cfe whole at RefMax 32 times the sorted-list update as built, from its
+# launching register through the list into eu_cfe_rank. eu_cfe_list alone has
+# an input-to-output path through the list that eu_top does not have.
+PNR_DEFINE_eu_cfe32 := -D EU_REFMAX32
 
 PNR_SPLIT  := eu_fft_parts
 PNR_LEAVES := $(PNR_ALL) $(PNR_EXTRA) $(PNR_PARTS_eu_fft_parts)
 
 # module laid out for a part, and its parameters
 pnr_top    = $(strip $(if $(filter eu_fft_stage%,$1),eu_fft_bfly, \
-                     $(if $(filter eu_fft_delay%,$1),eu_fft_commutator,$1)))
+                     $(if $(filter eu_fft_delay%,$1),eu_fft_commutator, \
+                     $(if $(filter eu_cfe32,$1),eu_cfe,$1))))
 pnr_params = $(strip $(if $(filter eu_fft_stage%,$1),Stage $(1:eu_fft_stage%=%), \
                      $(if $(filter eu_fft_delay%,$1),Delay $(1:eu_fft_delay%=%))))
 
