@@ -11,13 +11,15 @@ import subprocess
 import sys
 import tempfile
 
-UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "thr", "pk", "det", "ang", "cm"]
+UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "thr", "pk", "det", "ang", "cm", "dar"]
 
 # Rows per unit. The first draw took three from each of the ten units of
-# release 1.0, and eu_ang's four and eu_cm's four were added by later draws.
+# release 1.0, and the four each of eu_ang, eu_cm and eu_dar were added by
+# later draws.
 SHARE = {unit: 3 for unit in UNITS}
 SHARE["ang"] = 4
 SHARE["cm"] = 4
+SHARE["dar"] = 4
 PER_CLASS = sum(SHARE.values()) // 2
 
 UNIT_TEST = {
@@ -33,6 +35,7 @@ UNIT_TEST = {
     "det": "tb_pkdet",
     "ang": "tb_ang",
     "cm": "tb_cm",
+    "dar": "tb_dar",
 }
 
 # Fault operators, in this fixed order
