@@ -119,7 +119,7 @@ only the files its fault changes. The targets are listed below.
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
 | formal | 22 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci, the borrowers' requests where they meet on eu_nci's loan port, the bank loans of eu_ang and eu_cm, the registered bank requests of eu_nci, the bank addressing of eu_ang's engine, and eu_cm's prefetch queue and map writer (word order and data, credits, bank meetings), each with its run time against its 1,200-s limit in the summary |
-| mutants | 38 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four each in eu_ang and eu_cm, each killed by its test or proved equivalent, at most two waived |
+| mutants | 42 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four each in eu_ang, eu_cm and eu_dar, each killed by its test or proved equivalent, at most two waived |
 
 ## Measured results
 
@@ -259,9 +259,11 @@ laid out at full size (512 points) by its parts (`make pnr-eu_fft_parts`),
 each with the parameters it has in eu_fft: the window, the nine butterfly
 stages with their twiddle tables (eu_fft_stage0 to 8), the eight delay
 commutators (eu_fft_delay1 to 128) and the Doppler-cube writer.
-`make pnr-eu_cfe_list` lays out eu_cfe_list alone at RefMax 32 (EU_REFMAX32),
-because at full size (63,899 cells after the flow's synthesis) it is
-expected to need more memory than the machine has. `PNR_RESUME=1` continues
+`make pnr-eu_cfe32` lays out eu_cfe whole at RefMax 32 (EU_REFMAX32), which
+times the sorted-list update as it is built, from its launching register
+through the list into eu_cfe_rank, with the fan-out of N = 64 entries.
+eu_cfe at full size (RefMax 64) is not laid out, because the RefMax 32 run
+already peaked at 21.5 GB of the machine's 23 GB in detailed routing. `PNR_RESUME=1` continues
 a stopped run from its last saved step.
 syn/pnr/pnr_report.py fails on an unrouted net, a router DRC violation,
 negative setup or hold slack at either corner, a flow that exited with an
@@ -280,15 +282,17 @@ their run times are the sums of the pieces.
 
 | Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
 |---|---|---|---|---|---|---|---|---|
-| eu_job | full | 10,078 | 1,147.6 | +740.0 / +34.4 | +847.1 / +18.3 | 81 min | f81f6ff | pass |
+| eu_job | full | 11,055 | 1,267.2 | +730.8 / +39.8 | +832.5 / +18.3 | 34 min | f062017 | pass |
 | eu_rd | full | 21,197 | 2,484.9 | +451.7 / +48.4 | +718.1 / +19.7 | 107 min | b6e840b | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
 | eu_nci | full | 75,788 | 6,264.9 | +27.9 / +65.6 | +529.5 / +16.9 | 260 min | b6e840b | pass |
 | eu_cfe | RefMax 8 | 33,989 | 4,269.6 | +298.7 / +64.4 | +823.3 / +17.3 | 84 min | a3fb3f6 | pass |
+| eu_cfe | RefMax 32 | 79,365 | 9,801.5 | +44.1 / +64.4 | +586.7 / +15.9 | 99 min | f062017 | pass |
+| eu_cfe_list | RefMax 32 | 32,651 after placement | | -651.8 after clock-tree repair | | stopped | b6e840b | history, see below |
 | eu_thr | full | 11,507 | 1,390.9 | +688.2 / +41.8 | +837.7 / +15.2 | 101 min | b6e840b | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
-| eu_det | full | 16,667 | 1,947.9 | +249.0 / +45.1 | +615.3 / +17.6 | 137 min | af856d5 | pass |
+| eu_det | full | 17,868 | 2,076.4 | +131.0 / +47.4 | +565.9 / +18.3 | 32 min | f062017 | pass |
 | eu_ang | full | 29,435 | 3,355.2 | +509.5 / +54.9 | +740.7 / +15.1 | 159 min | af856d5 | pass |
 | eu_cm | full | 14,353 | 1,541.2 | +200.2 / +38.6 | +634.5 / +17.3 | 141 min | 7ac0465 | pass |
 | eu_dar | full | 4,830 | 521.1 | +565.1 / +27.7 | +866.4 / +18.5 | 29 min | 24e283d | pass |
@@ -322,6 +326,18 @@ eu_pk run was stopped by the memory limit and continued from a saved step.
 The eu_cfe run was paused for global routing and continued from the clock
 tree. The eu_nci run at de9deec was started on 2 cores and continued from
 global routing on 6.
+
+The eu_cfe run at RefMax 32 (`make pnr-eu_cfe32`) ran on four threads beside
+the eu_job run on one, 65 of its 99 minutes in detailed routing, and peaked
+at 21.5 GB. Its worst WC setup path is the sorted-list update that make synth
+names as eu_cfe's worst. The eu_cfe_list row is kept as history. Its two runs
+laid out eu_cfe_list alone at RefMax 32 and stopped in the clock-tree step,
+the first by the out-of-memory kill and the second by hand at -651.8 ps of WC
+setup slack, on paths from the enter_lead_i input straight to the
+enter_lead_rank_o output. That path does not exist in eu_top, where the list
+is fed from the register c_enter_lead_q and feeds eu_cfe_rank, so the eu_cfe
+run replaces them. The eu_job and eu_det runs at f062017 ran on one and two threads
+and peaked at 3.0 and 4.9 GB.
 
 eu_nci's RTL changed after its passing run at commit be3bf94, for the loan
 of all 32 banks and the flush of its bank masks. Its run of the current RTL
@@ -372,8 +388,8 @@ use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
 the run in the table.
 
 The RTL that each run laid out is the current RTL of the unit's folder,
-except for eu_job, eu_det and eu_ang, which changed for ambiguity resolution
-after their runs (see the known issues). eu_rd's run of its current RTL
+except for eu_ang, which changed for ambiguity resolution after its run
+(see the known issues). eu_rd's run of its current RTL
 (commit b6e840b) was stopped by the out-of-memory kill in detailed routing
 beside eu_nci's, and its detailed routing was run again from the saved
 global route on three threads. The row gives the 49 minutes to global
@@ -422,12 +438,12 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. A second run needs the machine's memory alone for several hours (about 19 GB, judging by eu_nci's 19.1 GB for 75,788 cells), which went to eu_nci's detailed routing, eu_rd's layout, the gate-level build and the test suite, so it was not started. This keeps release 1.2 undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Units not laid out on their current RTL | eu_job, eu_det and eu_ang changed for ambiguity resolution after their runs in the table. eu_fft whole has not passed either (its own row). |
+| Units not laid out on their current RTL | eu_ang changed for ambiguity resolution after its run in the table, and its area change is not made yet (its own row). eu_fft whole has not passed either (its own row). |
 | eu_ang area | make synth at 81eb8ab gives eu_ang 3,021.7 µm² against its budget of 3,000 µm², 74.9 µm² more than at f81f6ff, because its TDM rotation product widened from 23 to 27 bits for the unfolded bin of ambiguity resolution. It has not been brought back under the budget. |
-| Closure of ambiguity resolution | The DAR path has no cover points of its own, eu_dar has no mutants in the table and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only), and the units it changed (eu_job, eu_det and eu_ang) have not been laid out again. eu_dar's own layout passed. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
+| Closure of ambiguity resolution | The DAR path has no cover points of its own beyond the EU_COVER points inside eu_dar and the full and empty points of its queues, and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job and eu_det passed their layouts of the RTL with ambiguity resolution, eu_ang has not been laid out again, and eu_dar's own layout passed. The specification does not yet say whether the DAR beat at 0xB0 is fetched after an error on the descriptor's first fetch run. tb_job checks that the RTL does not fetch it. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` took 35 min 15 s with eight jobs at commit 478da31, beside one layout on two threads, against the aim of about 30 minutes. It has not been timed on two cores since ambiguity resolution added its tests (68 min 24 s at 371fe7c, against the limit of 80 minutes). Its mutant step reports 19 minutes of a two-core machine. |
-| eu_cfe_list not laid out | eu_cfe is laid out in the reduced build (RefMax 8). eu_cfe_list alone at full size (63,899 cells after the flow's synthesis) is expected to need more than the machine's 23 GB, judging by the detailed-routing peaks of eu_ct (12.2 GB for 30,752 cells) and eu_nci (19.1 GB for 75,788), so `make pnr-eu_cfe_list` lays it out at RefMax 32 (EU_REFMAX32), where the sorted-list update at N = 64 has the fan-out that RefMax 8 lacks. Its first run, at b6e840b, was stopped by the out-of-memory kill in its clock-tree step. The second was continued from that run's placement (32,651 cells, the RTL of eu_cfe_list unchanged since) and stopped in the clock-tree step's timing repair, to leave the machine to the test suite. Repair had taken WC setup slack from -730.1 to -651.8 ps in 1,380 iterations, and every worst endpoint was a bit of the enter_lead_rank_o output. That output is combinational from the enter_lead_i input, so alone it gets only the 40% of the period that the unit SDC's input and output delays leave, while inside eu_cfe the path runs from the register c_enter_lead_q through the list into eu_cfe_rank, and make synth of the block gives eu_cfe's worst path +357.5 ps. A layout of eu_cfe at RefMax 32, which would time that path as it is built, was not run. The miss is listed with -651.8 ps, from a run that did not reach routing, and keeps release 1.2 undeclared. |
+| eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
 | Gate-level simulation of the current netlist | `make gate_sim` passed on the make synth netlist of f81f6ff, the RTL of release 1.2, and has not run on that of 81eb8ab with ambiguity resolution (make gate_x has). |
