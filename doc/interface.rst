@@ -140,7 +140,7 @@ with no wait state.
 Offset   Name            Access  Function
 =======  ==============  ======  ==========================================
 0x000    ID              RO      0x45555250
-0x004    VERSION         RO      0x00010003
+0x004    VERSION         RO      0x00010004
 0x008    CTRL            RW      Enable and abort
 0x00C    STATUS          RO      Engine state
 0x010    RING_BASE_LO    RW      Ring base address, bits 31:7

@@ -31,7 +31,7 @@
 #define EU_REG_PERF_JOB      0x04Cu
 
 #define EU_ID_VALUE          0x45555250u
-#define EU_VERSION_VALUE     0x00010003u
+#define EU_VERSION_VALUE     0x00010004u
 
 /* ---------------------------------------------------------------------------
  * Register fields
@@ -131,6 +131,7 @@
 #define EU_CTRL_CM_EN        (1u << 25)
 #define EU_CTRL_CM_INIT      (1u << 26)
 #define EU_CTRL_DAR_EN       (1u << 27)
+#define EU_CTRL_DC_BFP       (1u << 28)
 
 #define EU_COMBINE_AND       0u
 #define EU_COMBINE_OR        1u

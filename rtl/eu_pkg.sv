@@ -313,6 +313,7 @@ package eu_pkg;
   localparam int unsigned CtrlCmEn   = 25;
   localparam int unsigned CtrlCmInit = 26;
   localparam int unsigned CtrlDarEn  = 27;
+  localparam int unsigned CtrlDcBfp  = 28;
 
   // ===========================================================================
   // Shadow configuration of one job
@@ -385,6 +386,7 @@ package eu_pkg;
     logic [DarLog2W-1:0]   dar_log2d;
     logic [AxiAddrW-1:0]   dar_pm_base;
     logic [StrideW-1:0]    dar_row_stride;
+    logic                  dc_bfp;
   } cfg_t;
 
   // ===========================================================================
@@ -672,7 +674,7 @@ package eu_pkg;
   localparam logic [ApbAddrW-1:0] RegPerfJob    = 12'h04C;
 
   localparam logic [31:0] IdValue      = 32'h4555_5250;
-  localparam logic [31:0] VersionValue = 32'h0001_0003;
+  localparam logic [31:0] VersionValue = 32'h0001_0004;
 
   localparam int unsigned RingIdxW  = 12;
   localparam int unsigned RingSizeW = 13;
@@ -778,6 +780,7 @@ package eu_pkg;
     c.dar_pm_base       = {desc_word(raw, DwDar)[23:16], desc_word(raw, DwDarPmBase)};
     c.dar_ratio         = desc_word(raw, DwDarRatio)[DarRatioW-1:0];
     c.dar_row_stride    = desc_word(raw, DwDarStride);
+    c.dc_bfp            = w_ctrl[CtrlDcBfp];
     return c;
   endfunction
 

@@ -35,7 +35,7 @@ localparam logic [11:0] RegPerfJob     = 12'h04C;
 // =============================================================================
 
 localparam logic [31:0] IdValue        = 32'h4555_5250;
-localparam logic [31:0] VersionValue   = 32'h0001_0003;
+localparam logic [31:0] VersionValue   = 32'h0001_0004;
 localparam logic [15:0] VersionMajor   = 16'h0001;
 
 localparam logic [31:0] DescSizeSmall  = 32'd128;
