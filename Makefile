@@ -38,7 +38,7 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_SLOPPINESS
 # Testbench build
 # =============================================================================
 
-PKG_RTL    := rtl/eu_pkg.sv rtl/common/eu_math_pkg.sv
+PKG_RTL    := rtl/eu_pkg.sv rtl/common/eu_math_pkg.sv rtl/common/eu_bfp_pkg.sv
 COMMON_RTL := $(sort $(filter-out %_pkg.sv,$(wildcard rtl/common/*.sv)))
 
 TB_BUILD_JOBS ?= 4

@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/eu_pkg.sv
 rtl/common/eu_math_pkg.sv
+rtl/common/eu_bfp_pkg.sv
 rtl/common/eu_ram_1rw.sv
 rtl/common/eu_ram_1r1w.sv
 rtl/common/eu_fifo.sv
