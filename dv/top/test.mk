@@ -9,7 +9,7 @@ VERIF_SEED   ?= 1
 VERILATOR    ?= verilator
 
 MODEL_SRC    := dv/model/eu_mem.c dv/model/eu_model.c dv/model/eu_gen.c dv/model/eu_mc.c \
-                dv/model/eu_case.c dv/model/eu_dar.c
+                dv/model/eu_case.c dv/model/eu_dar.c dv/model/eu_bfp.c
 MODEL_HDR    := $(wildcard dv/model/*.h) include/eu_regs.h dv/model/eu_case_corner.c \
                 dv/model/eu_case_random.c dv/model/eu_case_review.c dv/model/eu_case_cover.c \
                 dv/model/eu_case_sweep.c dv/model/eu_case_ang.c \
