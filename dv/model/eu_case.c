@@ -358,8 +358,7 @@ static void fill_random(uint64_t addr, uint64_t bytes) {
 static void fill_dc(const eu_desc_t *d) {
   for (unsigned c = 0; c < d->chan; c++)
     for (unsigned r = d->range_start; r < d->range_start + d->range_count; r++)
-      fill_random(d->dc_base + (uint64_t)c * d->dc_chan_stride + (uint64_t)r * d->dc_range_stride,
-                  4ull * dsize(d));
+      fill_random(eu_dc_addr(d, c, r, 0), eu_dc_line_bytes(d));
 }
 
 static void standard_scene(eu_scene_t *s, const eu_desc_t *d, double noise, unsigned targets) {
@@ -1674,7 +1673,8 @@ int eu_case_classify(uint64_t addr, int write) {
                                      (dn - 1) * d->cube_chirp_stride + 4 * re))
         tag = EU_ACC_CUBE;
       else if (in_span(addr, d->dc_base + rs * d->dc_range_stride,
-                       d->dc_base + c * d->dc_chan_stride + (re - 1) * d->dc_range_stride + 4 * dn))
+                       d->dc_base + c * d->dc_chan_stride + (re - 1) * d->dc_range_stride +
+                           eu_dc_line_bytes(d)))
         tag = write ? EU_ACC_DC : EU_ACC_GATHER;
       else if (in_span(addr, d->pm_base + 4 * rs, d->pm_base + (dn - 1) * d->pm_row_stride + 4 * re))
         tag = write ? EU_ACC_PM_WR : EU_ACC_PM_RD;
@@ -1710,7 +1710,8 @@ int eu_case_doppler_written(unsigned phase, unsigned index) {
   const job_t     *j  = &S.job[phase][index];
   const eu_desc_t *d  = &j->desc;
   uint64_t         pm = (uint64_t)dsize(d) * d->range_count;
-  return j->words[EU_ACC_PM_WR] >= pm && j->words[EU_ACC_DC] >= pm * d->chan;
+  uint64_t         dc = eu_dc_line_bytes(d) / 4 * d->range_count * d->chan;
+  return j->words[EU_ACC_PM_WR] >= pm && j->words[EU_ACC_DC] >= dc;
 }
 
 void eu_case_job_cycles(unsigned phase, unsigned index, uint32_t cycles) {
@@ -1754,8 +1755,7 @@ static void mask_doppler_outputs(const eu_desc_t *d) {
   unsigned n = dsize(d);
   for (unsigned c = 0; c < d->chan; c++)
     for (unsigned r = d->range_start; r < d->range_start + d->range_count; r++)
-      mask_range(d->dc_base + (uint64_t)c * d->dc_chan_stride + (uint64_t)r * d->dc_range_stride,
-                 4ull * n);
+      mask_range(eu_dc_addr(d, c, r, 0), eu_dc_line_bytes(d));
   for (unsigned k = 0; k < n; k++)
     mask_range(d->pm_base + (uint64_t)k * d->pm_row_stride + 4ull * d->range_start,
                4ull * d->range_count);
@@ -2070,9 +2070,9 @@ static void classify(uint64_t addr, char *out, size_t len) {
           uint64_t o = (addr - d->dc_base - (uint64_t)c * d->dc_chan_stride) & EU_MEM_ADDR_MASK;
           for (unsigned r = d->range_start; r < d->range_start + d->range_count; r++) {
             uint64_t o2 = (o - (uint64_t)r * d->dc_range_stride) & EU_MEM_ADDR_MASK;
-            if (o2 < 4ull * dn) {
-              snprintf(out, len, "Doppler cube r=%u c=%u k=%llu of descriptor %u", r, c,
-                       (unsigned long long)(o2 / 4), j->slot);
+            if (o2 < eu_dc_line_bytes(d)) {
+              snprintf(out, len, "Doppler cube r=%u c=%u %s=%llu of descriptor %u", r, c,
+                       d->dc_bfp ? "block" : "k", (unsigned long long)(o2 / 4), j->slot);
               return;
             }
           }

@@ -245,9 +245,7 @@ static int check_gathers(unsigned n) {
     uint32_t w0 = eu_mem_rd32(S.dut, d->rec_base + 16ull * i);
     flagged += (w0 & EU_REC_SNAP) != 0;
     for (unsigned c = 0; c < d->chan; c++) {
-      uint64_t a = (d->dc_base + (uint64_t)c * d->dc_chan_stride +
-                    (uint64_t)EU_REC_RANGE(w0) * d->dc_range_stride + 4ull * EU_REC_DOPPLER(w0)) &
-                   EU_MEM_ADDR_MASK & ~15ull;
+      uint64_t a = eu_dc_addr(d, c, EU_REC_RANGE(w0), EU_REC_DOPPLER(w0)) & EU_MEM_ADDR_MASK & ~15ull;
       int read = 0;
       for (unsigned b = 0; b < V.bursts && !read; b++)
         read = !V.burst[b].write && a >= V.burst[b].addr && a < V.burst[b].addr + 16ull * V.burst[b].beats;

@@ -222,6 +222,42 @@ void eu_gen_cube(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsigned r
   }
 }
 
+void eu_gen_dc_sample(eu_mem_t *mem, const eu_desc_t *desc, unsigned c, unsigned r, unsigned k,
+                      uint32_t sample) {
+  uint64_t a = eu_dc_addr(desc, c, r, k);
+  if (!desc->dc_bfp) {
+    eu_mem_wr32(mem, a, sample);
+    return;
+  }
+  uint32_t other = eu_bfp_decode(eu_mem_rd32(mem, a), (k & 1u) ^ 1u);
+  eu_mem_wr32(mem, a, (k & 1u) ? eu_bfp_encode(other, sample) : eu_bfp_encode(sample, other));
+}
+
+void eu_gen_dc_line(eu_mem_t *mem, const eu_desc_t *desc, unsigned c, unsigned r,
+                    const uint32_t *line) {
+  unsigned d = 1u << desc->log2d;
+  for (unsigned k = 0; k < d; k++) {
+    if (!desc->dc_bfp)
+      eu_mem_wr32(mem, eu_dc_addr(desc, c, r, k), line[k]);
+    else if (k & 1u)
+      eu_mem_wr32(mem, eu_dc_addr(desc, c, r, k), eu_bfp_encode(line[k - 1], line[k]));
+  }
+}
+
+void eu_gen_dc_noise(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsigned r0,
+                     unsigned r1, double noise) {
+  uint32_t line[512];
+  for (unsigned c = 0; c < desc->chan; c++)
+    for (unsigned r = r0; r < r1; r++) {
+      for (unsigned k = 0; k < (1u << desc->log2d); k++) {
+        double re = noise * eu_rng_gauss(rng);
+        double im = noise * eu_rng_gauss(rng);
+        line[k]   = (uint16_t)clip16(re) | ((uint32_t)(uint16_t)clip16(im) << 16);
+      }
+      eu_gen_dc_line(mem, desc, c, r, line);
+    }
+}
+
 /* Exponential power map for bins [r0, r1), every Doppler row. Cells are kept
  * below 2^(31 - headroom) and then shifted left by shift, so maps that differ
  * only in shift are exact power-of-two scalings of each other. */
@@ -401,9 +437,7 @@ void eu_gen_ang_cell(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, const 
       re += t->amp * cos(phase);
       im += t->amp * sin(phase);
     }
-    uint64_t a = desc->dc_base + (uint64_t)c * desc->dc_chan_stride +
-                 (uint64_t)r * desc->dc_range_stride + 4ull * k;
-    eu_mem_wr32(mem, a, erred_sample(g, c, re, im));
+    eu_gen_dc_sample(mem, desc, c, r, k, erred_sample(g, c, re, im));
   }
 }
 

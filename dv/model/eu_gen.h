@@ -101,6 +101,20 @@ void eu_gen_power_map(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsig
                       unsigned r1, const eu_scene_t *scene, double flag_prob, unsigned shift,
                       unsigned headroom);
 
+/* Complex Gaussian noise of I/Q deviation noise in every line of range bins [r0, r1) of the
+ * Doppler cube, in the descriptor's format, for range-only jobs */
+void eu_gen_dc_noise(eu_mem_t *mem, eu_rng_t *rng, const eu_desc_t *desc, unsigned r0,
+                     unsigned r1, double noise);
+/* Bin k of Doppler-cube line (c, r) in the descriptor's format. With DC_BFP the block word
+ * is encoded from the sample and the decoded value of the other bin, so the block must hold
+ * defined data first (eu_gen_dc_noise): a loud other bin, or a fill pattern, coarsens the
+ * new sample. */
+void eu_gen_dc_sample(eu_mem_t *mem, const eu_desc_t *desc, unsigned c, unsigned r, unsigned k,
+                      uint32_t sample);
+/* All D bins of line (c, r) in the descriptor's format */
+void eu_gen_dc_line(eu_mem_t *mem, const eu_desc_t *desc, unsigned c, unsigned r,
+                    const uint32_t *line);
+
 /* Frame f of a scene, as eu_gen_cube and eu_gen_power_map build a single scene.
  * The caller's generator carries on from frame to frame, so every frame draws
  * fresh noise. */

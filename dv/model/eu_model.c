@@ -49,6 +49,7 @@ void eu_desc_decode_size(const uint32_t *w, unsigned desc_size, eu_desc_t *d) {
   d->cm_en       = field(w[0], 25, 1);
   d->cm_init     = field(w[0], 26, 1);
   d->dar_en      = field(w[0], 27, 1);
+  d->dc_bfp      = field(w[0], 28, 1);
   d->pass        = field(w[0], 0, 2);
   d->irq_en      = field(w[0], 2, 1);
   d->snap_en     = field(w[0], 3, 1);
@@ -134,7 +135,7 @@ void eu_desc_encode(const eu_desc_t *d, uint32_t *w) {
   memset(w, 0, (large ? EU_DESC_WORDS_LARGE : EU_DESC_WORDS) * sizeof(uint32_t));
   w[0] = EU_CTRL_PASS(d->pass) | (d->irq_en ? EU_CTRL_IRQ_EN : 0) | (d->ang_en ? EU_CTRL_ANG_EN : 0) |
          (d->cm_en ? EU_CTRL_CM_EN : 0) | (d->cm_init ? EU_CTRL_CM_INIT : 0) |
-         (d->dar_en ? EU_CTRL_DAR_EN : 0) |
+         (d->dar_en ? EU_CTRL_DAR_EN : 0) | (d->dc_bfp ? EU_CTRL_DC_BFP : 0) |
          (d->snap_en ? EU_CTRL_SNAP_EN : 0) | (d->peak_en ? EU_CTRL_PEAK_EN : 0) |
          (d->edge ? EU_CTRL_EDGE_ONESIDE : 0) | EU_CTRL_COMBINE(d->combine) |
          EU_CTRL_FFT_LOG2(d->log2d) | EU_CTRL_NCI_SHIFT(d->nci_shift);
@@ -248,6 +249,23 @@ unsigned eu_desc_validate(const eu_desc_t *d) {
     if ((d->dar_pm_base | d->dar_row_stride) & 15u) return 28;
   }
   return 0;
+}
+
+/* ===========================================================================
+ * Doppler cube layout
+ * =========================================================================== */
+
+uint64_t eu_dc_addr(const eu_desc_t *d, unsigned c, unsigned r, unsigned k) {
+  uint64_t line = d->dc_base + (uint64_t)c * d->dc_chan_stride + (uint64_t)r * d->dc_range_stride;
+  return line + (d->dc_bfp ? 4ull * (k >> 1) : 4ull * k);
+}
+
+uint64_t eu_dc_line_bytes(const eu_desc_t *d) { return (d->dc_bfp ? 2ull : 4ull) << d->log2d; }
+
+uint32_t eu_dc_sample(const eu_mem_t *mem, const eu_desc_t *d, unsigned c, unsigned r,
+                      unsigned k) {
+  uint32_t word = eu_mem_rd32(mem, eu_dc_addr(d, c, r, k));
+  return d->dc_bfp ? eu_bfp_decode(word, k & 1u) : word;
 }
 
 /* ===========================================================================
@@ -722,9 +740,10 @@ static void doppler_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) 
       }
       eu_fft_line(x, win, d->log2d, d->stage_scale, spec, &fft_sat);
       for (unsigned k = 0; k < dsize; k++) {
-        uint64_t a = d->dc_base + (uint64_t)c * d->dc_chan_stride + (uint64_t)r * d->dc_range_stride +
-                     4ull * k;
-        job_wr32(ctx, a, spec[k], EU_ACC_DC, 0);
+        if (!d->dc_bfp)
+          job_wr32(ctx, eu_dc_addr(d, c, r, k), spec[k], EU_ACC_DC, 0);
+        else if (k & 1u)
+          job_wr32(ctx, eu_dc_addr(d, c, r, k), eu_bfp_encode(spec[k - 1], spec[k]), EU_ACC_DC, 0);
         uint64_t sum = (uint64_t)acc[k] + eu_power(spec[k], d->nci_shift);
         if (sum > POWER_MAX) {
           sum = POWER_MAX;
@@ -861,9 +880,8 @@ static void range_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) {
       }
       if (gather) {
         for (unsigned c = 0; c < d->chan; c++) {
-          uint64_t src = d->dc_base + (uint64_t)c * d->dc_chan_stride +
-                         (uint64_t)rbin * d->dc_range_stride + 4ull * k;
-          gathered[c]  = job_rd32(ctx, src, EU_ACC_GATHER, index);
+          uint32_t word = job_rd32(ctx, eu_dc_addr(d, c, rbin, k), EU_ACC_GATHER, index);
+          gathered[c]   = d->dc_bfp ? eu_bfp_decode(word, k & 1u) : word;
           if (d->snap_en)
             job_wr32(ctx, d->snap_base + (uint64_t)index * d->snap_stride + 4ull * c, gathered[c],
                      EU_ACC_SNAP, index);

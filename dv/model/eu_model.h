@@ -17,6 +17,7 @@
 
 #include <stdint.h>
 
+#include "eu_bfp.h"
 #include "eu_dar.h"
 #include "eu_mem.h"
 #include "eu_regs.h"
@@ -97,6 +98,7 @@ typedef struct {
   uint32_t      dar_ratio; /* the whole DAR_RATIO word */
   uint64_t      dar_pm_base;
   uint32_t      dar_row_stride;
+  unsigned      dc_bfp;
 } eu_desc_t;
 
 void     eu_desc_decode(const uint32_t word[EU_DESC_WORDS], eu_desc_t *desc);
@@ -109,6 +111,20 @@ int      eu_fetch_dar(const eu_desc_t *desc);
 
 /* Ambiguity-resolution configuration of a job B descriptor */
 void     eu_desc_dar_cfg(const eu_desc_t *desc, eu_dar_cfg *cfg);
+
+/* ---------------------------------------------------------------------------
+ * Doppler cube layout
+ * --------------------------------------------------------------------------- */
+
+/* Element of bin k of line (c, r): 4k, or the word of block k >> 1 with DC_BFP */
+uint64_t eu_dc_addr(const eu_desc_t *desc, unsigned c, unsigned r, unsigned k);
+
+/* Bytes of one line, 4D, or 2D with DC_BFP */
+uint64_t eu_dc_line_bytes(const eu_desc_t *desc);
+
+/* Sample of bin k of line (c, r) as the job's gather sees it, decoded with DC_BFP */
+uint32_t eu_dc_sample(const eu_mem_t *mem, const eu_desc_t *desc, unsigned c, unsigned r,
+                      unsigned k);
 
 /* ---------------------------------------------------------------------------
  * Doppler pass arithmetic
@@ -238,7 +254,9 @@ extern const char *const eu_acc_name[EU_ACC_TAGS];
  * A record is one call of 16 bytes, or 32 with ANG_EN, and a clutter-map word one call of 8
  * bytes. A DAR cell is one call of 4 bytes at the word's address, in issue order, before the
  * record's gathers; its bus burst is the 16-byte beat holding the word. With DAR_EN the fetch
- * adds one EU_ACC_FETCH call of 16 bytes at descriptor + 0xB0. */
+ * adds one EU_ACC_FETCH call of 16 bytes at descriptor + 0xB0. With DC_BFP the Doppler pass
+ * makes one EU_ACC_DC call per block word, after the block's odd bin, and a gather reads the
+ * block word of its bin. */
 typedef void (*eu_access_fn)(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
                              uint32_t index);
 

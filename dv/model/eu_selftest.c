@@ -2412,6 +2412,441 @@ static void test_dar_scene(void) {
   }
 }
 
+/* ===========================================================================
+ * Block-floating-point Doppler cube
+ * =========================================================================== */
+
+static int32_t bfp_i(uint32_t s) { return (int16_t)(s & 0xFFFFu); }
+static int32_t bfp_q(uint32_t s) { return (int16_t)(s >> 16); }
+
+/* Smallest e with every value in [-64·2^e, 64·2^e), from the values alone */
+static unsigned bfp_expo_of(const int32_t *v) {
+  for (unsigned e = 0; e < 9; e++) {
+    int fits = 1;
+    for (unsigned n = 0; n < 4; n++) fits &= v[n] >= -(64 << e) && v[n] < (64 << e);
+    if (fits) return e;
+  }
+  return 9;
+}
+
+/* Exponent and error bounds of one block; returns the number of broken rules */
+static unsigned bfp_block_faults(uint32_t even, uint32_t odd) {
+  uint32_t word    = eu_bfp_encode(even, odd);
+  int32_t  v[4]    = {bfp_i(even), bfp_q(even), bfp_i(odd), bfp_q(odd)};
+  uint32_t back[2] = {eu_bfp_decode(word, 0), eu_bfp_decode(word, 1)};
+  int32_t  w[4]    = {bfp_i(back[0]), bfp_q(back[0]), bfp_i(back[1]), bfp_q(back[1])};
+  unsigned e = word & 15u, faults = e != bfp_expo_of(v);
+  for (unsigned n = 0; n < 4; n++) {
+    int32_t err  = w[n] - v[n];
+    int32_t half = e ? 1 << (e - 1) : 0;
+    int     sat  = v[n] >= (63 << e) + half;
+    faults += sat ? (w[n] != (63 << e)) : (abs(err) > half);
+    faults += (w[n] & ((1 << e) - 1)) != 0;
+  }
+  return faults;
+}
+
+static void test_bfp_word(void) {
+#define S16(i, q) ((uint32_t)(uint16_t)(i) | ((uint32_t)(uint16_t)(q) << 16))
+  static const struct {
+    uint32_t even, odd, word;
+  } known[] = {
+      {S16(0, 0), S16(0, 0), 0x00000000u},         /* all zero */
+      {S16(63, -64), S16(1, -1), 0xFE0603F0u},     /* e = 0 at its limits */
+      {S16(64, 0), S16(0, 0), 0x00000201u},        /* 64 needs e = 1 */
+      {S16(-65, 0), S16(0, 0), 0x00000601u},       /* -32.5 rounds to even, -32 */
+      {S16(64, 3), S16(5, -1), 0x00081201u},       /* 1.5 up to 2, 2.5 and -0.5 down */
+      {S16(127, 0), S16(1, 0), 0x000003F1u},       /* 63.5 reaches 64, saturates to 63 */
+      {S16(32767, -32768), S16(0, 0), 0x000203F9u} /* full scale, e = 9 */
+  };
+  for (unsigned i = 0; i < sizeof(known) / sizeof(known[0]); i++) {
+    uint32_t word = eu_bfp_encode(known[i].even, known[i].odd);
+    CHECK(word == known[i].word, "BFP encode %08x %08x gives %08x, expected %08x", known[i].even,
+          known[i].odd, word, known[i].word);
+  }
+  CHECK(eu_bfp_decode(0x000203F9u, 0) == S16(32256, -32768) && eu_bfp_decode(0x000003F1u, 0) == S16(126, 0),
+        "BFP decode of the full-scale and saturated words");
+
+  /* every single value alone in a block, at every position */
+  unsigned faults = 0;
+  for (int32_t v = -32768; v <= 32767; v++) {
+    faults += bfp_block_faults(S16(v, 0), 0) + bfp_block_faults(0, S16(0, v));
+    faults += bfp_block_faults(S16(0, v), S16(v, 0));
+  }
+  CHECK(faults == 0, "BFP sweep of single values: %u broken rules", faults);
+
+  /* random blocks at every exponent */
+  eu_rng_t rng;
+  eu_rng_seed(&rng, 1400);
+  faults = 0;
+  for (unsigned n = 0; n < 200000; n++) {
+    unsigned e   = n % 10;
+    int32_t  lim = 64 << e;
+    int32_t  v[4];
+    for (unsigned m = 0; m < 4; m++) {
+      v[m] = (int32_t)eu_rng_below(&rng, 2u * (unsigned)lim) - lim;
+      if (v[m] > 32767) v[m] = 32767;
+    }
+    faults += bfp_block_faults(S16(v[0], v[1]), S16(v[2], v[3]));
+  }
+  CHECK(faults == 0, "BFP random blocks: %u broken rules", faults);
+
+  /* codes 10 to 15 decode as 9 */
+  unsigned wrong = 0;
+  for (unsigned n = 0; n < 20000; n++) {
+    uint32_t word = (uint32_t)eu_rng_next(&rng) & ~15u;
+    for (unsigned code = 10; code < 16; code++)
+      for (unsigned odd = 0; odd < 2; odd++)
+        wrong += eu_bfp_decode(word | code, odd) != eu_bfp_decode(word | 9u, odd);
+    wrong += eu_bfp_decode(word | 9u, 2) != eu_bfp_decode(word | 9u, 0);
+  }
+  CHECK(wrong == 0, "BFP exponent codes 10 to 15: %u decodes differ from code 9", wrong);
+#undef S16
+}
+
+typedef struct {
+  uint64_t dc_addr[4096];
+  unsigned dc;
+  unsigned dc_wrong_len;
+  uint64_t gather_addr[4096];
+  unsigned gather;
+} bfp_trace_t;
+
+static void bfp_trace(void *arg, uint64_t addr, unsigned len, int write, eu_acc_t tag,
+                      uint32_t index) {
+  bfp_trace_t *t = arg;
+  (void)index;
+  if (tag == EU_ACC_DC && write) {
+    if (t->dc < 4096) t->dc_addr[t->dc] = addr;
+    t->dc++;
+    t->dc_wrong_len += len != 4;
+  }
+  if (tag == EU_ACC_GATHER && !write) {
+    if (t->gather < 4096) t->gather_addr[t->gather] = addr;
+    t->gather++;
+  }
+}
+
+static eu_desc_t bfp_desc(unsigned bfp) {
+  eu_desc_t d = ang_desc(5, 8, 2, 3, 1);
+  d.pass              = EU_PASS_BOTH;
+  d.dc_bfp            = bfp;
+  d.snap_en           = 1;
+  d.peak_en           = 1;
+  d.combine           = EU_COMBINE_RANGE;
+  d.stage_scale       = 0x03;
+  d.range_start       = 200;
+  d.range_count       = 20;
+  d.rep_start         = 200;
+  d.rep_count         = 20;
+  d.rec_limit         = 4096;
+  d.dcfar.p           = 4;
+  d.dcfar.g           = 1;
+  d.dcfar.m           = 1;
+  d.dcfar.e           = 26;
+  d.rcfar             = d.dcfar;
+  d.rcfar.m           = 3;
+  d.cube_base         = 0x400000;
+  d.cube_chirp_stride = 0x1000;
+  d.cube_chan_stride  = 0x20000;
+  d.dc_range_stride   = bfp ? 0x40 : 0x80;
+  d.pm_base           = 0x600000;
+  d.pm_row_stride     = 0x1000;
+  d.rec_base          = 0x700000;
+  d.snap_base         = 0x710000;
+  d.snap_stride       = 0x40;
+  d.win_base          = 0x720000;
+  d.tbl_base          = 0x730000;
+  return d;
+}
+
+static void bfp_write_desc(eu_mem_t *mem, uint64_t at, const eu_desc_t *d) {
+  uint32_t w[EU_DESC_WORDS_LARGE];
+  eu_desc_encode(d, w);
+  for (unsigned i = 0; i < EU_DESC_WORDS_LARGE; i++) eu_mem_wr32(mem, at + 4 * i, w[i]);
+}
+
+/* Records, snapshots and angle words that follow from a Doppler cube in memory */
+static unsigned bfp_record_faults(const eu_mem_t *mem, const eu_desc_t *d, unsigned records,
+                                  const uint32_t *table) {
+  unsigned faults = 0;
+  for (unsigned i = 0; i < records; i++) {
+    uint64_t     at = d->rec_base + 32ull * i;
+    uint32_t     w0 = eu_mem_rd32(mem, at), x[256], words[4];
+    unsigned     r = EU_REC_RANGE(w0), k = EU_REC_DOPPLER(w0);
+    eu_ang_res_t ang;
+    uint64_t     sat = 0;
+    for (unsigned c = 0; c < d->chan; c++) {
+      x[c] = eu_dc_sample(mem, d, c, r, k);
+      faults += eu_mem_rd32(mem, d->snap_base + (uint64_t)i * d->snap_stride + 4 * c) != x[c];
+    }
+    eu_ang_record(d, table, x, k, &ang, &sat);
+    eu_ang_words(&ang, words);
+    for (unsigned n = 0; n < 4; n++) faults += eu_mem_rd32(mem, at + 16 + 4 * n) != words[n];
+  }
+  return faults;
+}
+
+/* Both passes with and without DC_BFP on the same cube */
+static void test_bfp_job(void) {
+  eu_mem_t *init = eu_mem_new(EU_FILL_PATTERN);
+  eu_rng_t  rng;
+  eu_desc_t plain = bfp_desc(0), bfp = bfp_desc(1);
+  eu_rng_seed(&rng, 1401);
+  CHECK(eu_desc_validate(&bfp) == 0, "DC_BFP descriptor fails rule %u", eu_desc_validate(&bfp));
+
+  eu_grid_t g;
+  uint32_t  table[16];
+  eu_grid_init(&g, &plain, 2);
+  eu_grid_errors(&g, &rng, 0.3, 1.0);
+  eu_grid_table(init, &g, plain.tbl_base);
+  eu_grid_words(&g, table);
+  eu_gen_window(init, plain.win_base, 32, EU_WIN_HANN);
+  eu_ang_target_t t[5] = {{203, 4.0, 2, 1, 600, 0.3},   {207, -9.0, 6, 0, 5000, 1.1},
+                          {211, 13.0, 1, 1, 80, 2.0},   {215, -2.0, 5, 0, 20000, 0.7},
+                          {218, 7.0, 3, 0, 300, 2.5}};
+  eu_gen_ang_cube(init, &rng, &plain, &g, 200, 220, t, 5, 12.0);
+
+  eu_mem_t   *mem[2];
+  eu_job_res_t res[2];
+  static bfp_trace_t tr[2];
+  for (unsigned b = 0; b < 2; b++) {
+    mem[b] = eu_mem_new(EU_FILL_PATTERN);
+    eu_mem_copy(mem[b], init);
+    bfp_write_desc(mem[b], 0x2000, b ? &bfp : &plain);
+    memset(&tr[b], 0, sizeof(tr[b]));
+    eu_model_job_size(mem[b], 0x2000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res[b], bfp_trace, &tr[b]);
+  }
+  CHECK(res[0].rule == 0 && res[1].rule == 0 && res[0].records >= 5 &&
+            res[0].records == res[1].records && res[0].fft_sat == res[1].fft_sat &&
+            res[0].nci_sat == res[1].nci_sat,
+        "DC_BFP job: rules %u %u, records %u %u", res[0].rule, res[1].rule, res[0].records,
+        res[1].records);
+
+  /* power map and record words 0 to 3 do not depend on DC_BFP */
+  unsigned differ = 0;
+  for (unsigned k = 0; k < 32; k++)
+    for (unsigned r = 200; r < 220; r++) {
+      uint64_t a = plain.pm_base + k * plain.pm_row_stride + 4 * r;
+      differ += eu_mem_rd32(mem[0], a) != eu_mem_rd32(mem[1], a);
+    }
+  for (unsigned i = 0; i < res[0].records; i++)
+    for (unsigned n = 0; n < 4; n++) {
+      uint64_t a = plain.rec_base + 32ull * i + 4 * n;
+      differ += eu_mem_rd32(mem[0], a) != eu_mem_rd32(mem[1], a);
+    }
+  CHECK(differ == 0, "DC_BFP changes %u power-map or record words", differ);
+
+  /* compressed lines are the encoded pairs of the plain ones, written block by block */
+  unsigned wrong = 0, order = 0, n = 0;
+  for (unsigned r = 200; r < 220; r++)
+    for (unsigned c = 0; c < 8; c++)
+      for (unsigned j = 0; j < 16; j++, n++) {
+        uint32_t even = eu_dc_sample(mem[0], &plain, c, r, 2 * j);
+        uint32_t odd  = eu_dc_sample(mem[0], &plain, c, r, 2 * j + 1);
+        uint64_t a    = eu_dc_addr(&bfp, c, r, 2 * j);
+        wrong += eu_mem_rd32(mem[1], a) != eu_bfp_encode(even, odd);
+        wrong += a != eu_dc_addr(&bfp, c, r, 2 * j + 1) || a != bfp.dc_base + c * bfp.dc_chan_stride +
+                                                                   r * 0x40ull + 4 * j;
+        order += n >= 4096 || tr[1].dc_addr[n] != a;
+      }
+  CHECK(wrong == 0 && order == 0 && tr[1].dc == 20 * 8 * 16 && tr[1].dc_wrong_len == 0 &&
+            tr[0].dc == 20 * 8 * 32,
+        "DC_BFP cube: %u wrong words, %u out of order, %u and %u writes", wrong, order, tr[1].dc,
+        tr[0].dc);
+
+  /* the packed lines leave the next line's words and the bytes past the cube alone */
+  uint64_t end = eu_dc_addr(&bfp, 7, 219, 31) + 4;
+  CHECK(eu_mem_rd32(mem[1], end) == eu_mem_rd32(init, end) && eu_dc_line_bytes(&bfp) == 64 &&
+            eu_dc_line_bytes(&plain) == 128,
+        "DC_BFP line bytes %llu, word past the cube %08x",
+        (unsigned long long)eu_dc_line_bytes(&bfp), eu_mem_rd32(mem[1], end));
+
+  /* gathers read the block word of each record's bin, and decode it */
+  unsigned gathers = 0;
+  for (unsigned i = 0, at = 0; i < res[1].records; i++) {
+    uint32_t w0 = eu_mem_rd32(mem[1], bfp.rec_base + 32ull * i);
+    for (unsigned c = 0; c < 8; c++, at++)
+      gathers += at < 4096 && tr[1].gather_addr[at] == eu_dc_addr(&bfp, c, EU_REC_RANGE(w0),
+                                                                  EU_REC_DOPPLER(w0));
+  }
+  unsigned odd = 0;
+  for (unsigned i = 0; i < res[1].records; i++)
+    odd += EU_REC_DOPPLER(eu_mem_rd32(mem[1], bfp.rec_base + 32ull * i)) & 1u;
+  CHECK(gathers == 8 * res[1].records && tr[1].gather == gathers && odd > 0 && odd < res[1].records,
+        "DC_BFP gathers: %u of %u at the block word, %u records at odd bins", gathers,
+        8 * res[1].records, odd);
+  unsigned faults = bfp_record_faults(mem[1], &bfp, res[1].records, table) +
+                    bfp_record_faults(mem[0], &plain, res[0].records, table);
+  CHECK(faults == 0, "DC_BFP snapshots and angle words: %u differ from the decoded cube", faults);
+
+  /* the decoded snapshots stay close to the plain ones */
+  double sig = 0, err = 0;
+  for (unsigned i = 0; i < res[0].records; i++)
+    for (unsigned c = 0; c < 8; c++) {
+      uint64_t a = plain.snap_base + i * plain.snap_stride + 4 * c;
+      uint32_t x = eu_mem_rd32(mem[0], a), y = eu_mem_rd32(mem[1], a);
+      double   di = bfp_i(y) - bfp_i(x), dq = bfp_q(y) - bfp_q(x);
+      sig += (double)bfp_i(x) * bfp_i(x) + (double)bfp_q(x) * bfp_q(x);
+      err += di * di + dq * dq;
+    }
+  CHECK(err > 0 && 10.0 * log10(sig / err) > 30.0, "DC_BFP snapshot error %.1f dB below the signal",
+        err > 0 ? 10.0 * log10(sig / err) : 0.0);
+
+  for (unsigned b = 0; b < 2; b++) eu_mem_free(mem[b]);
+  eu_mem_free(init);
+}
+
+/* Range-only jobs whose DC_BFP differs from that of the cube's writer */
+static void test_bfp_mismatch(void) {
+  for (unsigned writer = 0; writer < 2; writer++) {
+    eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+    eu_rng_t  rng;
+    eu_desc_t w = bfp_desc(writer), d = bfp_desc(!writer);
+    eu_rng_seed(&rng, 1402 + writer);
+    w.pass            = EU_PASS_DOPPLER;
+    w.ang_en          = 0;
+    w.snap_en         = 0;
+    d.pass            = EU_PASS_RANGE;
+    d.dc_range_stride = w.dc_range_stride;
+
+    eu_grid_t g;
+    uint32_t  table[16];
+    eu_grid_init(&g, &w, 2);
+    eu_grid_table(mem, &g, w.tbl_base);
+    eu_grid_words(&g, table);
+    eu_gen_window(mem, w.win_base, 32, EU_WIN_RECT);
+    eu_ang_target_t t[4] = {{204, 5.0, 2, 1, 900, 0.3},  {208, 20.0, 6, 0, 900, 1.1},
+                            {212, 17.0, 1, 1, 900, 2.0}, {216, 30.0, 5, 0, 900, 0.7}};
+    eu_gen_ang_cube(mem, &rng, &w, &g, 200, 220, t, 4, 12.0);
+    bfp_write_desc(mem, 0x2000, &w);
+    bfp_write_desc(mem, 0x3000, &d);
+
+    eu_job_res_t res_w, res;
+    static bfp_trace_t tr;
+    memset(&tr, 0, sizeof(tr));
+    eu_model_job_size(mem, 0x2000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res_w, NULL, NULL);
+    eu_model_job_size(mem, 0x3000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res, bfp_trace, &tr);
+
+    /* the reader follows its own DC_BFP, whatever wrote the cube */
+    unsigned high = 0, faults = bfp_record_faults(mem, &d, res.records, table), at = 0, wrong = 0;
+    for (unsigned i = 0; i < res.records; i++) {
+      uint32_t w0 = eu_mem_rd32(mem, d.rec_base + 32ull * i);
+      unsigned r = EU_REC_RANGE(w0), k = EU_REC_DOPPLER(w0);
+      high += k >= 16;
+      for (unsigned c = 0; c < 8; c++, at++) {
+        uint64_t a = d.dc_base + c * d.dc_chan_stride + (uint64_t)r * d.dc_range_stride +
+                     (d.dc_bfp ? 4ull * (k >> 1) : 4ull * k);
+        wrong += at >= 4096 || tr.gather_addr[at] != a;
+      }
+    }
+    CHECK(res_w.rule == 0 && res.rule == 0 && res.records >= 4 && (writer == 0 || high > 0) &&
+              faults == 0 && wrong == 0 && tr.gather == 8 * res.records,
+          "DC_BFP %u reading a cube written with %u: %u records (%u at k >= D/2), %u wrong words, "
+          "%u gathers at the wrong address",
+          d.dc_bfp, writer, res.records, high, faults, wrong);
+    eu_mem_free(mem);
+  }
+}
+
+/* Compressed cubes written by the generator for range-only jobs */
+static void test_bfp_gen(void) {
+  eu_mem_t *mem = eu_mem_new(EU_FILL_PATTERN);
+  eu_rng_t  rng;
+  eu_desc_t d = ang_desc(5, 12, 1, 4, 0);
+  eu_rng_seed(&rng, 1404);
+  d.dc_bfp          = 1;
+  d.dc_range_stride = 64;
+
+  /* a line, then one sample at a time into a block */
+  uint32_t line[32];
+  unsigned wrong = 0;
+  for (unsigned k = 0; k < 32; k++) line[k] = (uint32_t)eu_rng_next(&rng);
+  eu_gen_dc_line(mem, &d, 3, 7, line);
+  for (unsigned j = 0; j < 16; j++)
+    wrong += eu_mem_rd32(mem, eu_dc_addr(&d, 3, 7, 2 * j)) != eu_bfp_encode(line[2 * j], line[2 * j + 1]);
+  memset(line, 0, sizeof(line));
+  eu_gen_dc_line(mem, &d, 3, 8, line);
+  eu_gen_dc_sample(mem, &d, 3, 8, 5, 0x00400040u);
+  eu_gen_dc_sample(mem, &d, 3, 8, 4, 0x0003FFFDu);
+  wrong += eu_dc_sample(mem, &d, 3, 8, 5) != 0x00400040u || eu_dc_sample(mem, &d, 3, 8, 4) != 0x0004FFFCu;
+  eu_gen_dc_sample(mem, &d, 3, 8, 4, 0x00000005u);
+  wrong += eu_dc_sample(mem, &d, 3, 8, 4) != 0x00000004u || eu_dc_sample(mem, &d, 3, 8, 5) != 0x00400040u;
+  CHECK(wrong == 0, "DC_BFP generator: %u wrong words", wrong);
+
+  /* an angle scene in a compressed cube gives every record its own cell's bins */
+  d.snap_en       = 1;
+  d.range_start   = 10;
+  d.range_count   = 40;
+  d.rep_start     = 10;
+  d.rep_count     = 40;
+  d.rec_limit     = 1000;
+  d.combine       = EU_COMBINE_RANGE;
+  d.rcfar.p       = 4;
+  d.rcfar.g       = 1;
+  d.rcfar.mode    = EU_MODE_CA;
+  d.rcfar.m       = 3;
+  d.rcfar.e       = 26;
+  d.pm_base       = 0x200000;
+  d.pm_row_stride = 0x1000;
+  d.rec_base      = 0x300000;
+  d.snap_base     = 0x310000;
+  d.snap_stride   = 0x400;
+  d.tbl_base      = 0x320010;
+  eu_scene_t scene;
+  eu_scene_init(&scene, 1000.0);
+  for (unsigned n = 0; n < 12; n++)
+    eu_scene_target(&scene, 12 + 3 * n, n < 2 ? 15.0 + n : (double)((7 * n) % 32), 4e6);
+  eu_gen_power_map(mem, &rng, &d, 10, 50, &scene, 0.0, 0, 4);
+  eu_grid_t g;
+  uint32_t  table[24];
+  eu_grid_init(&g, &d, 2);
+  eu_grid_table(mem, &g, d.tbl_base);
+  eu_grid_words(&g, table);
+  eu_gen_dc_noise(mem, &rng, &d, 10, 50, 30.0);
+  for (unsigned n = 0; n < 12; n++) {
+    unsigned        r = 12 + 3 * n, k = (unsigned)scene.target[n].k;
+    eu_ang_target_t t = {r, (double)k, (double)((r + k) % 16), 0, 2000 + 100.0 * k, 0};
+    eu_gen_ang_cell(mem, &rng, &d, &g, r, k, &t, 1, 30.0);
+  }
+  bfp_write_desc(mem, 0x1000, &d);
+  eu_job_res_t res;
+  eu_model_job_size(mem, 0x1000, EU_DESC_SIZE_LARGE, EU_PASS_BOTH, &res, NULL, NULL);
+  unsigned cells = 0, hits = 0, faults = 0;
+  for (unsigned i = 0; i < res.records; i++) {
+    uint32_t w0 = eu_mem_rd32(mem, d.rec_base + 32ull * i);
+    uint32_t w4 = eu_mem_rd32(mem, d.rec_base + 32ull * i + 16);
+    unsigned r = EU_REC_RANGE(w0), k = EU_REC_DOPPLER(w0);
+    if (r < 12 || (r - 12) % 3 != 0 || (r - 12) / 3 >= 12 || k != (unsigned)scene.target[(r - 12) / 3].k)
+      continue;
+    cells++;
+    hits += EU_REC_AZ_BIN(w4) == (r + k) % 16;
+  }
+  /* the first two targets lie in each other's reference cells and are not detected */
+  faults = bfp_record_faults(mem, &d, res.records, table);
+  CHECK(res.rule == 0 && cells == 10 && hits == 10 && faults == 0,
+        "DC_BFP range-only angle job: %u records, %u of 10 targets, %u at their bins, %u wrong words",
+        res.records, cells, hits, faults);
+  eu_mem_free(mem);
+}
+
+static void test_bfp_desc(void) {
+  eu_desc_t d = bfp_desc(1), back;
+  uint32_t  w[EU_DESC_WORDS_LARGE];
+  eu_desc_encode(&d, w);
+  eu_desc_decode_size(w, EU_DESC_SIZE_LARGE, &back);
+  CHECK((w[0] & EU_CTRL_DC_BFP) && back.dc_bfp == 1 && memcmp(&d, &back, sizeof(d)) == 0,
+        "DC_BFP descriptor encode and decode differ");
+
+  /* accepted in a 128-byte ring, with no other word */
+  d.desc_size = EU_DESC_SIZE_SMALL;
+  d.ang_en    = 0;
+  eu_desc_encode(&d, w);
+  eu_desc_decode(w, &back);
+  CHECK(back.dc_bfp == 1 && eu_desc_validate(&back) == 0, "DC_BFP in a 128-byte ring: rule %u",
+        eu_desc_validate(&back));
+}
+
 int main(int argc, char **argv) {
   (void)argc;
   (void)argv;
@@ -2440,6 +2875,11 @@ int main(int argc, char **argv) {
   test_dar_job();
   test_dar_angle();
   test_dar_scene();
+  test_bfp_word();
+  test_bfp_desc();
+  test_bfp_job();
+  test_bfp_mismatch();
+  test_bfp_gen();
   test_cases();
   test_cm_stall_ports();
   printf("model self-test: %d checks, %d failures\n", checks, failures);
