@@ -5,7 +5,7 @@
 STATS_DIR    := $(BUILD)/stats
 STATS_CFLAGS := -O2 -Wall -Wextra -Werror -Iinclude -Idv/model -Idv/stats
 STATS_LIBSRC := dv/model/eu_mc.c dv/model/eu_model.c dv/model/eu_mem.c dv/model/eu_gen.c \
-                dv/model/eu_dar.c
+                dv/model/eu_dar.c dv/model/eu_bfp.c
 
 # A rule sets STATS_PROG and optionally STATS_RUN, the command that checks it
 STATS_BUILD = mkdir -p $(STATS_DIR) && gcc $(STATS_CFLAGS) -o $(STATS_DIR)/$(STATS_PROG) \
