@@ -12,7 +12,7 @@ STATS_BUILD = mkdir -p $(STATS_DIR) && gcc $(STATS_CFLAGS) -o $(STATS_DIR)/$(STA
   dv/stats/$(STATS_PROG).c $(STATS_LIBSRC) -lm
 STATS_TEST  = scripts/run_test.sh $@ sh -c '$(STATS_BUILD) && $(STATS_RUN)'
 
-TESTS += stats_fft stats_ang stats_alpha stats_compare stats_scale stats_cm_alpha stats_dar
+TESTS += stats_fft stats_ang stats_alpha stats_compare stats_scale stats_cm_alpha stats_dar bfp_quality
 
 stats_fft: STATS_PROG = stats_fft
 stats_fft: STATS_RUN  = $(STATS_DIR)/stats_fft $(STATS_DIR)/fft_cases.txt && \
@@ -56,6 +56,14 @@ stats_cm_alpha:
 stats_dar: STATS_PROG = stats_dar
 stats_dar: STATS_RUN  = $(STATS_DIR)/stats_dar
 stats_dar:
+	@$(STATS_TEST)
+
+# Quality of the block-floating-point Doppler cube against the uncompressed one:
+# Gaussian lines level by level, every record's snapshot of generated scenes, and
+# the angle bins of 192-channel records at every SNR level
+bfp_quality: STATS_PROG = stats_bfp
+bfp_quality: STATS_RUN  = $(STATS_DIR)/stats_bfp
+bfp_quality:
 	@$(STATS_TEST)
 
 # =============================================================================

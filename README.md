@@ -147,6 +147,9 @@ fixed seeds.
 | Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,728 against 85,406 cycles) | `make top_cm_perf` |
 | False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 150 s | `make top_cm_false_alarm` |
 | Clutter-map multiplier α_cm at W = 3, Monte Carlo (10^6 trials) against the closed form of the single-pole clutter map | within 10% | +0.81% (12.356 against 12.257) | `make stats_cm_alpha` |
+| Error power of decoded Doppler-cube values below their signal power with DC_BFP, complex Gaussian lines at each σ of 2, 5, 10, 20, 50, 100, 200, 500, 1,000, 2,000, 5,000 and 10,000 LSB, 131,072 samples per level | at least 35 dB at every level | 38.7 dB at the worst level (σ = 50), 39.1 to 39.6 dB from σ = 100 up, 52.1 dB at σ = 20, exact up to σ = 10 | `make bfp_quality` |
+| Snapshot error power with DC_BFP below each record's own snapshot power, 1,167 records of 48 generated scenes (exponential background, clutter edge, interferer cluster, 24 targets from 10 to 60 dB SNR, PEAK_EN = 1) | at least 30 dB for every record | 35.9 dB at the worst record, 41.3 dB mean over the 1,155 records not decoded exactly | `make bfp_quality` |
+| u* and v* with DC_BFP equal to those from the uncompressed cube, C = 192, 12 transmitters, 4 x 64 grid, E = 16, 1,024 records at each of 10, 20, 30, 40, 50 and 60 dB SNR | at least 99% at every level | 95.0%, 96.9%, 98.8%, 98.9%, 99.8% and 99.7%, missed from 10 to 40 dB (see the known issues). The six Lq words differ by at most 907, 849, 811, 810, 440 and 888 LSB and by 8.7, 4.6, 2.4, 2.5, 1.4 and 2.1 LSB on average | `make bfp_quality` |
 | eu_ang standard-cell area | at most 3,000 µm² | 3,021.7 µm², missed (see the known issues) | `make synth` |
 | eu_cm standard-cell area | at most 1,300 µm² | 1,290.4 µm² | `make synth` |
 | eu_dar standard-cell area | at most 700 µm² | 417.1 µm² | `make synth` |
@@ -438,6 +441,7 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. A second run needs the machine's memory alone for several hours (about 19 GB, judging by eu_nci's 19.1 GB for 75,788 cells), which went to eu_nci's detailed routing, eu_rd's layout, the gate-level build and the test suite, so it was not started. This keeps release 1.2 undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
+| Angle bins with DC_BFP | `make bfp_quality` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. The test is listed in dv/known_failures.txt. |
 | Units not laid out on their current RTL | eu_ang changed for ambiguity resolution after its run in the table, and its area change is not made yet (its own row). eu_fft whole has not passed either (its own row). |
 | eu_ang area | make synth at 81eb8ab gives eu_ang 3,021.7 µm² against its budget of 3,000 µm², 74.9 µm² more than at f81f6ff, because its TDM rotation product widened from 23 to 27 bits for the unfolded bin of ambiguity resolution. It has not been brought back under the budget. |
 | Closure of ambiguity resolution | The DAR path has no cover points of its own beyond the EU_COVER points inside eu_dar and the full and empty points of its queues, and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job and eu_det passed their layouts of the RTL with ambiguity resolution, eu_ang has not been laid out again, and eu_dar's own layout passed. The specification does not yet say whether the DAR beat at 0xB0 is fetched after an error on the descriptor's first fetch run. tb_job checks that the RTL does not fetch it. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
