@@ -6,6 +6,7 @@
 
 module eu_fft_dcw
   import eu_pkg::*;
+  import eu_bfp_pkg::*;
 (
     input logic                clk_i,
     input logic                rst_ni,
@@ -14,6 +15,7 @@ module eu_fft_dcw
     input logic [AxiAddrW-1:0] dc_base_i,
     input logic [ StrideW-1:0] dc_range_stride_i,
     input logic [ StrideW-1:0] dc_chan_stride_i,
+    input logic                dc_bfp_i,
     input logic                job_start_i,
     input logic                flush_i,
 
@@ -25,6 +27,11 @@ module eu_fft_dcw
     input  cplx_t                    x1_i,
     input  logic      [HalfBinW-1:0] k_i,
     input  line_tag_t                tag_i,
+
+    // Block words of both halves, in the cycle of their odd bin
+    input logic      word_valid_i,
+    input bfp_word_t word0_i,
+    input bfp_word_t word1_i,
 
     // Doppler-cube write client
     output logic     cmd_valid_o,
@@ -40,8 +47,8 @@ module eu_fft_dcw
 );
 
   // The buffer RAM holds two regions of RegionBeats beats, one for the bins
-  // below D/2 and one for the bins from D/2. A half-line of D/8 beats is
-  // written as one command, the lower half first.
+  // below D/2 and one for the bins from D/2. A half-line of D/8 beats, or D/16
+  // with DC_BFP, is written as one command, the lower half first.
 
   localparam int unsigned RegionBeats = MaxChirps / 2 / BeatElems;
   localparam int unsigned RegionW = $clog2(RegionBeats);
@@ -56,16 +63,17 @@ module eu_fft_dcw
   localparam logic [CountW-1:0] RegionFull = CountW'(RegionBeats);
   localparam logic [1:0] LastLane = 2'(BeatElems - 1);
   localparam int unsigned HalfByteW = FftLog2Max + 2;
+  localparam int unsigned ElemW = AxiDataW / BeatElems;
 
   logic [ WrBeatsW-1:0] half_beats;
   logic [ WrBeatsW-1:0] half_beats_q;
   logic [HalfByteW-1:0] half_bytes_q;
 
-  assign half_beats = WrBeatsW'(1) << (fft_log2_i - 3);
+  assign half_beats = WrBeatsW'(1) << (fft_log2_i - FftLog2W'(3) - FftLog2W'(dc_bfp_i));
 
   always_ff @(posedge clk_i) begin
     half_beats_q <= half_beats;
-    half_bytes_q <= HalfByteW'(2) << fft_log2_i;
+    half_bytes_q <= HalfByteW'(dc_bfp_i ? 1 : 2) << fft_log2_i;
   end
 
   // ===========================================================================
@@ -196,50 +204,61 @@ module eu_fft_dcw
   // Beat assembly
   // ===========================================================================
 
-  // The lower beat is written in the cycle its last sample arrives, the upper
-  // beat one cycle later from its assembly register, so the single write port
-  // serves both.
+  // The lower beat is written in the cycle its last element arrives, the
+  // upper beat one cycle later from its assembly register, so the single write
+  // port serves both. An element is a sample, or with DC_BFP a block word that
+  // arrives with every odd bin.
 
-  cplx_t                   lower_q         [BeatElems-1];
-  cplx_t                   upper_q         [  BeatElems];
-  logic                    upper_pending_q;
-  logic                    lower_write;
-  logic  [     CountW-1:0] count_q         [          2];
-  logic  [     CountW-1:0] count_d         [          2];
-  logic  [    RegionW-1:0] write_ptr_q     [          2];
-  logic  [   AxiDataW-1:0] write_data;
-  logic  [BufferAddrW-1:0] write_addr;
-  logic                    room_q;
+  logic                   elem_valid;
+  logic [            1:0] elem_lane;
+  logic [      ElemW-1:0] elem0;
+  logic [      ElemW-1:0] elem1;
+  logic [      ElemW-1:0] lower_q         [BeatElems-1];
+  logic [      ElemW-1:0] upper_q         [  BeatElems];
+  logic                   upper_pending_q;
+  logic                   lower_write;
+  logic [     CountW-1:0] count_q         [          2];
+  logic [     CountW-1:0] count_d         [          2];
+  logic [    RegionW-1:0] write_ptr_q     [          2];
+  logic [   AxiDataW-1:0] write_data;
+  logic [BufferAddrW-1:0] write_addr;
+  logic                   room_q;
 
   // The lower region is read ahead of the upper one, so it cannot fill first.
-  function automatic logic room_for(input logic [HalfBinW-1:0] k,
+  function automatic logic room_for(input logic [HalfBinW-1:0] k, input logic bfp,
                                     input logic [CountW-1:0] upper_count, input logic line_free);
-    return ((k[1:0] != LastLane) || (upper_count < RegionFull)) && ((k != '0) || line_free);
+    logic beat_end;
+    beat_end = (k[1:0] == LastLane) && (!bfp || k[2]);
+    return (!beat_end || (upper_count < RegionFull)) && ((k != '0) || line_free);
   endfunction
 
-  assign lower_write = take_i && (k_i[1:0] == LastLane);
+  assign elem_valid  = dc_bfp_i ? word_valid_i : take_i;
+  assign elem_lane   = dc_bfp_i ? k_i[2:1] : k_i[1:0];
+  assign elem0       = dc_bfp_i ? word0_i : x0_i;
+  assign elem1       = dc_bfp_i ? word1_i : x1_i;
+  assign lower_write = elem_valid && (elem_lane == LastLane);
 
   // Room is decided a cycle ahead for the next pair, so room_o is a flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       room_q <= 1'b1;
     end else begin
-      room_q <= room_for(next_k_i, count_d[1], lines_count_d != LinesFull);
+      room_q <= room_for(next_k_i, dc_bfp_i, count_d[1], lines_count_d != LinesFull);
     end
   end
 
   assign room_o = room_q;
 
   always_ff @(posedge clk_i) begin
-    if (take_i) begin
-      upper_q[k_i[1:0]] <= x1_i;
-      if (k_i[1:0] != LastLane) begin
-        lower_q[k_i[1:0]] <= x0_i;
+    if (elem_valid) begin
+      upper_q[elem_lane] <= elem1;
+      if (elem_lane != LastLane) begin
+        lower_q[elem_lane] <= elem0;
       end
     end
   end
 
-  assign write_data = lower_write ? {x0_i, lower_q[2], lower_q[1], lower_q[0]}
+  assign write_data = lower_write ? {elem0, lower_q[2], lower_q[1], lower_q[0]}
                                   : {upper_q[3], upper_q[2], upper_q[1], upper_q[0]};
   assign write_addr = lower_write ? {1'b0, write_ptr_q[0]} : {1'b1, write_ptr_q[1]};
 
@@ -437,7 +456,7 @@ module eu_fft_dcw
   `EU_ASSERT_STABLE_HS(cmd_stable, cmd_valid_o, cmd_ready_i || flush_i, cmd_o)
   `EU_ASSERT_STABLE_HS(beat_stable, beat_valid_o, beat_ready_i || flush_i, beat_o)
   `EU_ASSERT(take_has_room, take_i |-> room_o)
-  `EU_ASSERT(room_exact, room_o == room_for(k_i, count_q[1], lines_ready))
+  `EU_ASSERT(room_exact, room_o == room_for(k_i, dc_bfp_i, count_q[1], lines_ready))
   `EU_ASSERT(line_slot_free, line_start |-> lines_ready)
   `EU_ASSERT(first_line_base_ready, line_start && first_line_q |-> !product_busy_q)
   `EU_ASSERT(one_write_per_cycle, !(lower_write && upper_pending_q))
@@ -449,6 +468,8 @@ module eu_fft_dcw
   `EU_ASSERT(ack_expected, ack_valid_i && !flush_i |-> outstanding_q != '0)
   `EU_ASSERT(outstanding_bounded, outstanding_q != '1)
   `EU_ASSERT(busy_next_exact, $past(rst_ni) |-> busy_o == $past(busy_next_o))
+  `EU_ASSERT(word_with_odd_bin, dc_bfp_i |-> word_valid_i == (take_i && k_i[0]))
+  `EU_ASSERT(no_word_without_bfp, !dc_bfp_i |-> !word_valid_i)
   `EU_ASSERT(region_size_known, take_i |-> 32'(fft_log2_i) inside {[FftLog2Min : FftLog2Max]})
 
 endmodule
