@@ -23,6 +23,12 @@ module tb_fft;
     input int unsigned y[512]
   );
 
+  // Block-floating-point word of the reference model
+  import "DPI-C" function int unsigned eu_bfp_encode(
+    input int unsigned even,
+    input int unsigned odd
+  );
+
   localparam int MaxPoints = 512;
   localparam int Timeout = 2_000_000;
   // window load at D = 512 with every read taking 200 cycles
@@ -150,6 +156,9 @@ module tb_fft;
   int          flight_beat;
   int          win_done_pulses;
   int          in_fires;
+  int          bfp_checks;
+  int          bfp_exponents   [       16];
+  int          bfp_saturations;
 
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -403,10 +412,60 @@ module tb_fft;
   // Doppler-cube write client
   // ===========================================================================
 
+  // A half-line takes 2D bytes, or D bytes of block words with DC_BFP
   function automatic logic [AxiAddrW-1:0] line_address(int range_bin, int chan, int half);
+    int half_bytes = cfg.dc_bfp ? points() : 2 * points();
     return cfg.dc_base + AxiAddrW'(chan) * AxiAddrW'(cfg.dc_chan_stride) +
-        AxiAddrW'(range_bin) * AxiAddrW'(cfg.dc_range_stride) + AxiAddrW'(half * 2 * points());
+        AxiAddrW'(range_bin) * AxiAddrW'(cfg.dc_range_stride) + AxiAddrW'(half * half_bytes);
   endfunction
+
+  function automatic int half_beats();
+    return cfg.dc_bfp ? points() / 16 : points() / 8;
+  endfunction
+
+  // Tally of the model's words: the exponents, and the values whose mantissa
+  // rounds to 64 and saturates (v >= 63.5 * 2^e)
+  function automatic void count_word(int unsigned even, int unsigned odd, int expo);
+    logic [15:0] values[4] = '{even[15:0], even[31:16], odd[15:0], odd[31:16]};
+    bfp_exponents[expo]++;
+    foreach (values[index]) begin
+      if (2 * int'($signed(values[index])) >= 127 * (1 << expo)) bfp_saturations++;
+    end
+  endfunction
+
+  // Lane l of beat b of half h holds the word of bins 2j and 2j+1 of the line,
+  // j = h*D/4 + 4b + l
+  task automatic check_bfp_beat();
+    line_t line = dc_lines[0];
+    int    beats = half_beats();
+    dc_checks++;
+    for (int lane = 0; lane < BeatElems; lane++) begin
+      automatic int          bin = dc_half * points() / 2 + 2 * (dc_beat_index * BeatElems + lane);
+      automatic int unsigned expected = eu_bfp_encode(line.y[bin], line.y[bin+1]);
+      bfp_checks++;
+      count_word(line.y[bin], line.y[bin+1], int'(expected[3:0]));
+      if (dc_beat.data[32*lane+:32] !== expected)
+        fail($sformatf(
+             "Doppler cube r%0d c%0d bins %0d and %0d: word 0x%08h, expected 0x%08h",
+             line.tag.range_bin,
+             line.tag.chan,
+             bin,
+             bin + 1,
+             dc_beat.data[32*lane+:32],
+             expected
+             ));
+    end
+    if (dc_beat.strb !== '1) fail("Doppler-cube strobes not all set");
+    if (dc_beat.last != (dc_beat_index == beats - 1)) fail("Doppler-cube last misplaced");
+    dc_beat_index++;
+    if (dc_beat_index == beats) begin
+      dc_in_command = 1'b0;
+      dc_beat_index = 0;
+      ack_due.push_back(cycle + longint'($urandom_range(30, 1)));
+      if (dc_half == 1) void'(dc_lines.pop_front());
+      dc_half = 1 - dc_half;
+    end
+  endtask
 
   always @(posedge clk) begin
     dc_ack_valid <= 1'b0;
@@ -426,6 +485,8 @@ module tb_fft;
       if (dc_beat_valid && dc_beat_ready) begin
         if (!dc_in_command) begin
           fail("Doppler-cube beat before its command");
+        end else if (cfg.dc_bfp) begin
+          check_bfp_beat();
         end else begin
           automatic line_t line = dc_lines[0];
           automatic int    beats = points() / 8;
@@ -467,7 +528,7 @@ module tb_fft;
           dc_checks++;
           if (dc_cmd.addr !== expected)
             fail($sformatf("Doppler-cube address 0x%0h, expected 0x%0h", dc_cmd.addr, expected));
-          if (int'(dc_cmd.beats) != points() / 8)
+          if (int'(dc_cmd.beats) != half_beats())
             fail($sformatf("Doppler-cube command of %0d beats", dc_cmd.beats));
           dc_in_command = 1'b1;
         end
@@ -490,10 +551,12 @@ module tb_fft;
     return {im, re};
   endfunction
 
-  // Kinds: full-scale noise, small noise, a tone near full scale, rails only
+  // Kinds: full-scale noise, small noise, a tone near full scale, rails only,
+  // noise of a random width from 1 to 16 bits
   function automatic samples_t make_samples(int kind);
     samples_t x;
     int       n = points();
+    int       width = (kind == 4) ? $urandom_range(16, 1) : 16;
     real      freq = real'($urandom_range(n - 1)) + real'($urandom_range(99)) / 100.0;
     real      amplitude = 32767.0 * real'($urandom_range(100, 60)) / 100.0;
     for (int m = 0; m < MaxPoints; m++) begin
@@ -512,9 +575,14 @@ module tb_fft;
                     amplitude * $sin(angle) + real'($urandom_range(64)) - 32.0))
             );
           end
-          default: begin
+          3: begin
             int rails[4] = '{-32768, 32767, 0, -1};
             x[m] = pack(16'(rails[$urandom_range(3)]), 16'(rails[$urandom_range(3)]));
+          end
+          default: begin
+            logic [15:0] re = 16'($urandom());
+            logic [15:0] im = 16'($urandom());
+            x[m] = pack(16'($signed(re) >>> (16 - width)), 16'($signed(im) >>> (16 - width)));
           end
         endcase
       end
@@ -552,11 +620,12 @@ module tb_fft;
 
   // One job: window load, then every line of the computed range
   task automatic run_job(int log2, int stage_scale, int channels, int range_start, int range_count,
-                         int window_kind, int data_kind, bit stop_early = 1'b0);
+                         int window_kind, int data_kind, bit stop_early = 1'b0, bit bfp = 1'b0);
     int  rows = (range_count + 15) / 16;
     int  full = (1 << log2) - 1;
     int  lines = 0;
     real worst_error = 0.0;
+    string mode = bfp ? " DC_BFP" : "";
 
     cfg                 <= '0;
     cfg.pass            <= PASS_DOPPLER;
@@ -569,6 +638,7 @@ module tb_fft;
     cfg.dc_base         <= {8'h81, $urandom()} & ~AxiAddrW'(15);
     cfg.dc_range_stride <= (32'(1) << (log2 + 2)) * $urandom_range(4, 1) + 16 * $urandom_range(8);
     cfg.dc_chan_stride  <= $urandom() & ~32'(15);
+    cfg.dc_bfp          <= bfp;
     @(posedge clk);
     make_window(window_kind);
     sat_expected = 0;
@@ -627,8 +697,9 @@ module tb_fft;
       fail($sformatf("saturation count %0d, expected %0d", sat_count, sat_expected));
     // Rounding of a fully scaled transform stays within a few LSB squared
     if (worst_error > 4.0) fail($sformatf("reference error %f against the DFT", worst_error));
-    $display("job D=%0d scale=0x%03h C=%0d R=%0d lines=%0d saturations=%0d model error %.3f",
-             1 << log2, stage_scale, channels, range_count, lines, sat_expected, worst_error);
+    $display("job D=%0d%s scale=0x%03h C=%0d R=%0d lines=%0d saturations=%0d model error %.3f%s",
+             1 << log2, mode, stage_scale, channels, range_count, lines, sat_expected, worst_error,
+             $sformatf(", idle at cycle %0d", cycle));
   endtask
 
   task automatic random_stalls();
@@ -649,6 +720,9 @@ module tb_fft;
     dc_checks      = 0;
     job_checks     = 0;
     pass_end_checks = 0;
+    bfp_checks     = 0;
+    bfp_saturations = 0;
+    bfp_exponents  = '{default: 0};
     in_gap_pct     = 0;
     out_stall_pct  = 0;
     dc_stall_pct   = 0;
@@ -752,10 +826,55 @@ module tb_fft;
     rd_latency_min = 2;
     run_job(8, 'h0aa, 2, 0, 18, 1, -1);
 
+    // DC_BFP at every size, the random data kinds and noise of every width
+    for (int log2 = FftLog2Min; log2 <= FftLog2Max; log2++) begin
+      automatic int count = (log2 >= 8) ? 18 : 40;
+      random_stalls();
+      run_job(log2, (1 << log2) - 1, 2, $urandom_range(900), count - $urandom_range(6), 0, -1, 1'b0,
+              1'b1);
+      random_stalls();
+      run_job(log2, $urandom_range(511), $urandom_range(3, 1), $urandom_range(900),
+              $urandom_range(count, 1), 1, 4, 1'b0, 1'b1);
+    end
+
+    // DC_BFP back to back at full rate, then with slow writes
+    in_gap_pct    = 0;
+    out_stall_pct = 0;
+    dc_stall_pct  = 0;
+    run_job(9, 'h1ff, 1, 17, 20, 1, 4, 1'b0, 1'b1);
+    run_job(5, 'h000, 3, 40, 16, 1, 3, 1'b0, 1'b1);
+    dc_stall_pct = 90;
+    run_job(9, 'h1ff, 1, 300, 6, 1, 0, 1'b0, 1'b1);
+    run_job(5, 'h01f, 2, 60, 30, 1, -1, 1'b0, 1'b1);
+
+    // DC_BFP flushed in the middle of a pass, then jobs with and without it
+    random_stalls();
+    run_job(7, 'h07f, 3, 500, 30, 0, -1, 1'b1, 1'b1);
+    repeat (3000) @(posedge clk);
+    flush <= 1'b1;
+    @(posedge clk);
+    clear_traffic();
+    for (int waited = 0; busy && waited < 1000; waited++) @(posedge clk);
+    if (busy) fail("busy_o stays high during flush");
+    flush <= 1'b0;
+    @(posedge clk);
+    run_job(6, 'h03f, 2, 1000, 24, 2, 4, 1'b0, 1'b1);
+    run_job(6, 'h03f, 2, 12, 20, 2, -1);
+
+    $display("DC_BFP: %0d words, %0d saturated values, exponents %p", bfp_checks, bfp_saturations,
+             bfp_exponents);
+    for (int expo = 0; expo <= 9; expo++) begin
+      if (bfp_exponents[expo] == 0) fail($sformatf("no DC_BFP word with exponent %0d", expo));
+    end
+    for (int expo = 10; expo < 16; expo++) begin
+      if (bfp_exponents[expo] != 0) fail($sformatf("model word with exponent %0d", expo));
+    end
+    if (bfp_saturations == 0) fail("no DC_BFP mantissa saturated");
+
     $display("%0d output, %0d Doppler-cube and %0d job checks, %0d errors", out_checks, dc_checks,
              job_checks, errors);
     if (errors == 0 && out_checks > 10000 && dc_checks > 1000 && job_checks > 15 &&
-        pass_end_checks > 15)
+        pass_end_checks > 15 && bfp_checks > 10000)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
