@@ -58,15 +58,11 @@ module eu_fft_bfp
     return bfp_mant_t'(shifted[BfpMantW:1] + BfpMantW'(round_up));
   endfunction
 
-  assign magnitude = bfp_magnitude(
-      even_q.i
-  ) | bfp_magnitude(
-      even_q.q
-  ) | bfp_magnitude(
-      sample_i.i
-  ) | bfp_magnitude(
-      sample_i.q
-  );
+  always_comb begin
+    magnitude = bfp_magnitude(even_q.i) | bfp_magnitude(even_q.q);
+    magnitude |= bfp_magnitude(sample_i.i) | bfp_magnitude(sample_i.q);
+  end
+
   assign expo = bfp_exponent(magnitude);
 
   assign word_valid_o = take_i && odd_i;
