@@ -242,6 +242,26 @@ half-lines, and beats are offered only once their command has been taken.
 The output register of the buffer RAM holds the beat being offered, and the
 last flag of its half-line is stored beside it when the word is read.
 
+With DC_BFP each half-line stream passes through its own encoder
+(eu_fft_bfp) between the output register and the writer. The encoder holds
+the even bin of a block and forms the block word in the cycle in which the
+odd bin is taken, with one exponent search and four rounders, so each
+stream yields a word every second pair at the full rate. The words take the
+place of samples in the same beat registers, four to a beat, and a
+half-line is written as D/16 beats, the upper one D bytes above the line
+address. The writer checks its room at the last pair of a beat (k mod 8 =
+7) and its buffer is half used. Without DC_BFP the encoders take no pair
+and eu_fft runs cycle for cycle as without the feature (make tb_fft and
+make top_perf_aligned give the same logs and cycle counts as before it).
+
+A smaller encoder was tried and rejected. Rounding the odd bin as it
+arrives and the even bin in the next cycle halves the rounders, but the
+exponent, the odd mantissas and the input multiplexer need 18 more flops
+and 36 multiplexers, and make synth gives the same area for both forms
+(about 76 µm² per encoder alone). The two encoders and the writer changes
+add 105.3 µm² to eu_fft (make synth SYNTH_TOP=eu_fft, 8,935.1 µm² before
+and 9,040.4 µm² after).
+
 Every eu_fft output to another unit is driven from a register, as listed
 below, and only the readies (in_ready_o, win_rsv_ready_o) are combinational.
 The window command passes through a register of its own, which adds one
