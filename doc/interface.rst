@@ -31,7 +31,10 @@ cell against its own background estimate from earlier frames, held in memory,
 and writes the updated estimate back (section 15). With Doppler ambiguity
 resolution enabled, the range pass tests the fold hypotheses of every record
 against the power map of an earlier job with another chirp configuration and
-writes the chosen fold with the record (section 16).
+writes the chosen fold with the record (section 16). With the
+block-floating-point Doppler cube selected, the Doppler pass stores the
+Doppler cube at half its size, two bins to a 32-bit word, and the gathers of
+the range pass decode it (section 17).
 
 All coordinates are frame coordinates. The descriptor gives a computed range
 [range_start, range_start + range_count) and a reported range inside it.
@@ -167,7 +170,7 @@ The fields are listed below. Every field not listed reads 0.
 Register       Bits    Reset  Access  Field
 =============  ======  =====  ======  ====================================
 VERSION        31:16   1      RO      MAJOR. Release major number
-VERSION        15:0    3      RO      MINOR. Release minor number
+VERSION        15:0    4      RO      MINOR. Release minor number
 CTRL           0       0      RW      ENABLE. The block starts descriptors
                                       while it is set.
 CTRL           1       0      WO      ABORT. Writing 1 aborts the running
@@ -323,8 +326,8 @@ further configuration words from offset 0x80, which the block reads only
 with DESC_SIZE = 256. Of these, the words from 0xB0 to 0xBC are read only
 when DAR_EN is also set, and the words from 0xC0 are never read. Reserved
 bits are ignored and should be written as 0, except that ANG_EN, CM_EN and
-DAR_EN are checked in both sizes (rules 14, 18 and 23). The words are
-listed below.
+DAR_EN are checked in both sizes (rules 14, 18 and 23). DC_BFP needs no
+word of its own and takes effect in both sizes. The words are listed below.
 
 ======  =================  =============================================
 Offset  Word               Fields
@@ -332,7 +335,7 @@ Offset  Word               Fields
 0x00    CTRL               PASS 1:0, IRQ_EN 2, SNAP_EN 3, PEAK_EN 4,
                            EDGE 5, COMBINE 7:6, FFT_LOG2 11:8,
                            NCI_SHIFT 20:16, ANG_EN 24, CM_EN 25,
-                           CM_INIT 26, DAR_EN 27
+                           CM_INIT 26, DAR_EN 27, DC_BFP 28
 0x04    GEOM               CHANNELS 8:0, STAGE_SCALE 24:16
 0x08    RANGE              RANGE_START 9:0, RANGE_COUNT 26:16
 0x0C    REPORT             REP_START 9:0, REP_COUNT 26:16
@@ -432,6 +435,8 @@ DAR_RATIO       ρ, the width of a Doppler bin of this job in bins of job A,
                 unsigned with 14 fraction bits (1 to 2^20 - 1)
 DAR_PM_BASE     Base of the power map of job A
 DAR_ROW_STRIDE  Bytes between Doppler rows of the power map of job A
+DC_BFP          Store the Doppler cube in block floating point and decode
+                the gathered words (section 17)
 ==============  ===========================================================
 
 6. Validation
@@ -539,9 +544,10 @@ byte of memory is as the specification gives it.
 =================
 
 Every sample is a 32-bit element with I in bits 15:0 and Q in bits 31:16,
-both two's complement. Little-endian byte order is used throughout. The
-buffers of a job are listed below, with r an absolute range bin, m a chirp,
-k a Doppler bin and c a channel.
+both two's complement. With DC_BFP the Doppler cube holds instead one
+32-bit block word for each two bins (section 17.1). Little-endian byte order
+is used throughout. The buffers of a job are listed below, with r an
+absolute range bin, m a chirp, k a Doppler bin and c a channel.
 
 ===============  ============================================================  ==============
 Buffer           Address of one element                                        Access
@@ -549,6 +555,7 @@ Buffer           Address of one element                                        A
 Cube             CUBE_BASE + c·CUBE_CHAN_STRIDE + m·CUBE_CHIRP_STRIDE + 4r     read
 Window table     WIN_BASE + 2m, 16-bit unsigned, 1.0 is 32768                  read
 Doppler cube     DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4k           write, gather
+BFP cube         DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4·(k >> 1)   write, gather
 Power map        PM_BASE + k·PM_ROW_STRIDE + 4r                                write or read
 Records          REC_BASE + 16·i for record i, REC_BASE + 32·i with ANG_EN     write
 Snapshots        SNAP_BASE + i·SNAP_STRIDE + 4c for record i                   write
@@ -558,17 +565,21 @@ Clutter map out  CM_OUT_BASE + k·CM_ROW_STRIDE + 8r, one 64-bit word           
 Power map of A   DAR_PM_BASE + b·DAR_ROW_STRIDE + 4r, b a Doppler bin of A     read
 ===============  ============================================================  ==============
 
+The Doppler cube of a job with DC_BFP is the BFP cube, whose word holds bins
+k and k XOR 1.
+
 The Doppler pass reads the cube only for r in the computed range, m from 0
 to D-1 and c from 0 to C-1, and writes the Doppler cube and the power map
-only for r in the computed range. The power-map word is the accumulated
-power in bits 30:0 and the Doppler decision in bit 31. The range pass reads
-the power map for the computed range and every Doppler bin, and reads the
-Doppler cube only for the gathers of SNAP_EN and ANG_EN. With ANG_EN it
-also reads the channel table once. With CM_EN it reads the in map, except
-with CM_INIT, and writes the out map, both for the computed range and every
-Doppler bin (section 15.1). With DAR_EN it reads cells of the power map of
-an earlier job A (section 16.2). Bytes of a partial beat outside the computed
-range are written with their strobes low.
+only for r in the computed range. A line of the Doppler cube takes 4D bytes,
+or 2D bytes with DC_BFP, and no byte outside them is written. The power-map
+word is the accumulated power in bits 30:0 and the Doppler decision in bit
+31. The range pass reads the power map for the computed range and every
+Doppler bin, and reads the Doppler cube only for the gathers of SNAP_EN and
+ANG_EN. With ANG_EN it also reads the channel table once. With CM_EN it
+reads the in map, except with CM_INIT, and writes the out map, both for the
+computed range and every Doppler bin (section 15.1). With DAR_EN it reads
+cells of the power map of an earlier job A (section 16.2). Bytes of a
+partial beat outside the computed range are written with their strobes low.
 
 A record is 16 bytes, or 32 bytes with ANG_EN, laid out as below.
 
@@ -601,9 +612,11 @@ Word    Bits   Field
 
 The fold result is defined in section 16 and the angle words in section 14.
 
-A snapshot holds the C Doppler-cube elements of the record's cell,
-channel 0 first, read from the Doppler cube in memory. The last beat of a
-snapshot is written with the strobes of its valid elements only.
+A snapshot holds the C samples of the record's cell, channel 0 first,
+gathered from the Doppler cube in memory. With DC_BFP each is the sample
+decoded from the block word that was read (section 17.3), so a snapshot
+keeps 4 bytes per channel. The last beat of a snapshot is written with the
+strobes of its valid elements only.
 
 The channel table has one entry of two words for each channel c, 0 to C-1,
 laid out as below.
@@ -682,8 +695,9 @@ ports.
 ----------------
 
 Every output X[k] of line (r, c) is written as an element of the Doppler
-cube (section 8). The order in which the block writes the Doppler cube is
-free.
+cube (section 8). With DC_BFP the outputs X[2j] and X[2j + 1] are encoded
+together into block word j of the line (section 17.2). The order in which
+the block writes the Doppler cube is free.
 
 9.4 Power and accumulation
 --------------------------
@@ -818,11 +832,12 @@ i < REC_LIMIT. A detection with i ≥ REC_LIMIT is dropped, which sets
 OVERFLOW and increments DROPPED. Nothing is read or written for it.
 
 With SNAP_EN = 1 or ANG_EN = 1 the C elements of every record's cell are
-gathered from the Doppler cube. With SNAP_EN = 1 they are written as the
-record's snapshot. The writes of records and snapshots are issued in the
-order snapshot 0, record 0, snapshot 1, record 1 and so on, with no snapshot
-when SNAP_EN = 0. With ANG_EN = 1 a record is issued only once its angle
-result is known, and the snapshot that follows it is issued after it. With
+gathered from the Doppler cube and, with DC_BFP, decoded (section 17.3).
+With SNAP_EN = 1 the samples are written as the record's snapshot. The
+writes of records and snapshots are issued in the order snapshot 0,
+record 0, snapshot 1, record 1 and so on, with no snapshot when
+SNAP_EN = 0. With ANG_EN = 1 a record is issued only once its angle result
+is known, and the snapshot that follows it is issued after it. With
 DAR_EN = 1 a record is issued only once the data of all its DAR reads has
 been received (section 16.2).
 
@@ -913,7 +928,7 @@ cycle.
 ====================
 
 With ANG_EN = 1 the range pass estimates the azimuth and elevation of every
-record from the C gathered elements of its cell. The virtual channels are
+record from the C gathered samples of its cell. The virtual channels are
 placed on a grid of ROWS elevation rows by A = 2^A_LOG2 azimuth columns by
 the channel table. E = 2^E_LOG2 is the elevation FFT size, D = 2^FFT_LOG2
 and L = FFT_LOG2. The arithmetic below is exact, uses rhe, sat16 and the
@@ -930,10 +945,11 @@ the job runs.
 14.2 Arithmetic
 ---------------
 
-For the record at (k, r), s_c is the Doppler-cube element of (k, r) for
-channel c, as gathered, and k_s is k for k < D/2 and k - D otherwise.
-Complex products are exact, with re = a.re·b.re - a.im·b.im and
-im = a.re·b.im + a.im·b.re, and rhe and sat16 apply to each part.
+For the record at (k, r), s_c is the sample of (k, r) for channel c as
+gathered, decoded with DC_BFP (section 17.3), and k_s is k for k < D/2 and
+k - D otherwise. Complex products are exact, with
+re = a.re·b.re - a.im·b.im and im = a.re·b.im + a.im·b.re, and rhe and
+sat16 apply to each part.
 
 1. Calibration: y_c = sat16(rhe(s_c·g_c, 15)).
 2. TDM Doppler compensation: θ_c = rhe(v·F_c, L + 3) mod 512, taken in
@@ -977,7 +993,7 @@ saturating at 2^32 - 1.
 
 With ANG_EN the records are 32 bytes, with the angle words 4 to 7 of
 section 8, and the gather runs whether or not SNAP_EN is set. Without
-SNAP_EN the gathered elements are used for the angle alone, no snapshot is
+SNAP_EN the gathered samples are used for the angle alone, no snapshot is
 written and bit 31 of record word 0 is 0. The write order and REC_COUNT
 follow sections 11.2 and 11.3. An error response on the channel-table read
 ends the job with AXI, as any data read error does.
@@ -1249,3 +1265,107 @@ An abort or an error flushes the DAR reads with the rest of the job. No DAR
 read is issued once the flush has started, the data of the outstanding ones
 is discarded, and no record that was not yet issued is written. A reset of
 the block ends them as any other transfer (section 2.2).
+
+17. Block-floating-point Doppler cube
+=====================================
+
+With DC_BFP = 1 the Doppler pass stores the Doppler cube in block floating
+point at half its size, and the gathers of SNAP_EN and ANG_EN decode it. A
+block is the two bins 2j and 2j + 1 of one line (range bin r, channel c),
+held in one 32-bit word with a shared exponent. DC_BFP needs no descriptor
+word, so it is accepted in rings of 128- and 256-byte descriptors, no
+validation rule applies to it, and it combines with every other feature.
+
+The power map, the Doppler decisions, words 0 to 3 of every record and
+REC_COUNT do not depend on DC_BFP, because the power is formed from the FFT
+outputs before they are encoded. The completion status keeps its format.
+FFT_SAT counts the same saturations as without DC_BFP, and the clip of a
+mantissa at 63 (section 17.2) is not counted.
+
+17.1 Block word
+---------------
+
+Word j of line (r, c), for j from 0 to D/2 - 1, is at
+DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4j, so a line takes 2D
+bytes. Mantissas are 7-bit two's complement. The word is laid out as below.
+
+=====  =============================================================
+Bits   Field
+=====  =============================================================
+3:0    e, the shared exponent. The block writes 0 to 9.
+10:4   Mantissa of X[2j], I part
+17:11  Mantissa of X[2j], Q part
+24:18  Mantissa of X[2j + 1], I part
+31:25  Mantissa of X[2j + 1], Q part
+=====  =============================================================
+
+17.2 Encode
+-----------
+
+The four values v of block j are the I and Q parts of X[2j] and X[2j + 1],
+the 16-bit outputs of section 9.2. The exponent e is the smallest integer
+from 0 to 9 for which every v satisfies -64·2^e ≤ v ≤ 64·2^e - 1. Such an e
+always exists, because the range at e = 9 is that of 16 bits. Each mantissa
+is m = min(rhe(v, e), 63), with rhe of section 9, where a shift of 0
+returns v. A value of at least -64·2^e never rounds below -64, so only the
+upper end is clipped, where rounding reaches 64.
+
+For example, the values 100, -3, 0 and 64 (I and Q of X[2j], then of
+X[2j + 1]) give e = 1 and the mantissas 50, -2 (a tie, rounded to even), 0
+and 32, so the word is 0x4003F321. The value 32767 gives e = 9 and rounds
+to 64, which is clipped to 63.
+
+17.3 Decode
+-----------
+
+Every 32-bit word decodes to two samples, whatever wrote it. The exponent
+used is e for a code from 0 to 9 and 9 for the codes 10 to 15, which the
+block never writes. Each part of the sample is the sign-extended mantissa
+times 2^e, which always fits 16 bits (-32768 to 32256). The sample of bin k
+is formed from the two mantissas of bin k AND 1 of the word (0 for X[2j],
+1 for X[2j + 1]), with I in bits 15:0 and Q in bits 31:16, as every sample
+of section 8. The word 0x4003F321 of the example
+decodes to 0xFFFC0064 for bin 2j (I = 100, Q = -4) and to 0x00400000 for
+bin 2j + 1 (I = 0, Q = 64).
+
+For a word that the block wrote, each decoded value differs from its v by
+at most 2^(e-1), and by less than 2^e where the mantissa was clipped.
+
+17.4 Gathers
+------------
+
+The gathers of a job read, for each channel c, the element that the job's
+own DC_BFP addresses for the record's cell (k, r):
+DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4k without DC_BFP, and
+DC_BASE + c·DC_CHAN_STRIDE + r·DC_RANGE_STRIDE + 4·(k >> 1) with it. With
+DC_BFP the 32-bit word read is decoded as in section 17.3 and the sample of
+bin k is kept. Without DC_BFP the element is used as read. The snapshot
+write and the angle estimation both receive the decoded samples. The cell
+reads of DAR_EN (section 16.2) read a power map and are never decoded.
+
+17.5 Host rule
+--------------
+
+The block does not check the rule below. Snapshots and angles are
+meaningful only when the gathers read a Doppler cube in the format in which
+it was written. A job with both passes always does. A range-only job that
+reads the Doppler cube of an earlier Doppler-only job must set DC_BFP,
+DC_BASE, DC_RANGE_STRIDE and DC_CHAN_STRIDE as that job did.
+
+A job that breaks the rule still runs as specified. Its gathers read the
+elements that its own DC_BFP addresses and decode them only with DC_BFP, so
+its snapshots and angle words follow exactly from the bytes in memory, and
+words 0 to 3 of its records are those of a job that keeps the rule. A read
+error on such a gather ends the job as section 17.6 gives. For example, a cube written with DC_BFP and DC_RANGE_STRIDE = 2D and
+gathered by a job without DC_BFP is read at 4k, which for k ≥ D/2 lies in
+line r + 1 or past the end of the buffer.
+
+17.6 Errors, abort and reset
+----------------------------
+
+An error response on a Doppler-cube write or on a gather read ends the job
+with code AXI and the address of the failing beat, as section 12 gives for
+the uncompressed cube. A gather read that fails because the format did not
+match is a gather error like any other, and REC_COUNT follows section 11.3.
+Abort, flush and reset act as without DC_BFP, and after an ABORTED or AXI
+completion the Doppler cube is undefined as section 7 gives.

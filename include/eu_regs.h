@@ -181,6 +181,23 @@
    (((uint32_t)(pm_base_hi) & 0xFFu) << 16))
 #define EU_DAR_RATIO_FRAC    14
 
+/* Block-floating-point Doppler-cube word (DC_BFP), bin = k & 1, q = 1 for Q */
+#define EU_BFP_EXP_MASK      0xFu
+#define EU_BFP_EXP_MAX       9u
+#define EU_BFP_MANT_BITS     7
+#define EU_BFP_MANT_MASK     0x7Fu
+#define EU_BFP_MANT_MAX      63
+#define EU_BFP_MANT_SHIFT(bin, q) \
+  (4u + 14u * ((uint32_t)(bin) & 1u) + 7u * ((uint32_t)(q) & 1u))
+#define EU_BFP_EXP(w)        ((uint32_t)(w) & EU_BFP_EXP_MASK)
+#define EU_BFP_EXP_USED(w) \
+  (EU_BFP_EXP(w) > EU_BFP_EXP_MAX ? EU_BFP_EXP_MAX : EU_BFP_EXP(w))
+#define EU_BFP_MANT(w, bin, q) \
+  ((int32_t)((((uint32_t)(w) >> EU_BFP_MANT_SHIFT(bin, q)) & 0x7Fu) ^ 0x40u) - 0x40)
+#define EU_BFP_PART(w, bin, q) (EU_BFP_MANT(w, bin, q) * (1 << EU_BFP_EXP_USED(w)))
+#define EU_BFP_OFFSET(k)     (4u * ((uint32_t)(k) >> 1))
+#define EU_BFP_LINE_BYTES(d) (2u * (uint32_t)(d))
+
 /* Channel table entry, word 1 */
 #define EU_TBL_POS(col, row, en, frac)                                       \
   (((uint32_t)(col) & 0x7Fu) | (((uint32_t)(row) & 0xFu) << 8) |             \
