@@ -18,7 +18,9 @@ in accumulator banks that eu_nci lends for the range pass. With the clutter
 map enabled, eu_cm tests every cell against its history on the way from the
 estimator to the threshold. With ambiguity resolution enabled, eu_dar reads
 the power map of an earlier job through eu_det's gather client and gives
-every record its Doppler fold. One job runs at a time, and eu_job sequences
+every record its Doppler fold. With the block-floating-point Doppler cube
+selected, eu_fft encodes the Doppler cube two bins to a word and eu_det
+decodes the words it gathers. One job runs at a time, and eu_job sequences
 its passes. The block has one clock domain at 425 MHz and one asynchronous
 active-low reset.
 
@@ -57,15 +59,16 @@ eu_wr    AXI write engine: per-client bursts, write-data FIFO, 32 outstanding
 eu_ct    Corner-turn buffer of 16 range bins by 512 chirps, single-buffered
          with address rotation
 eu_fft   Window multiply, 2-parallel radix-2 FFT of 32 to 512 points,
-         per-stage scaling, Doppler-cube writer
+         per-stage scaling, block-floating-point encoders, Doppler-cube
+         writer
 eu_nci   Square law, tile accumulator, Doppler CFAR sweep, power-map write-out
 eu_cfe   CFAR estimator shared by both passes: window, side sums, sorted
          group-sum lists
 eu_thr   Exact threshold compare, edge scale, pass combination, margin
 eu_pk    Power-map row fetch, three-row line buffer, estimator feed, 3 by 3
          peak confirmation
-eu_det   Reported-range filter, record limit, snapshot gather, snapshot
-         hold, record writes
+eu_det   Reported-range filter, record limit, snapshot gather and decode,
+         snapshot hold, record writes
 eu_ang   Angle estimation on the gathered snapshots: calibration, TDM
          rotation, scatter, azimuth and elevation FFTs, peak search
 eu_cm    Clutter-map CFAR: map prefetch, update and decision of every cell,
@@ -841,7 +844,126 @@ generated configurations of one scene with D_A = D_B = 128, H = 8, ρ placing
 the hypotheses at least 8 bins apart, and targets 20 dB above the noise in
 both configurations at velocities drawn uniformly within the H folds.
 
-10. Reference model statistics
+10. Block-floating-point Doppler cube
+=====================================
+
+With DC_BFP the Doppler pass stores the Doppler cube in the block format of
+section 17 of the specification, two bins to a 32-bit word, and the gathers
+of the range pass decode it. The Doppler cube is the largest buffer the
+block writes, as large as the input cube, and at two samples per cycle it
+carries half of the write traffic, so the feature halves both. The encoders
+sit in eu_fft after the point where eu_nci takes its pairs, so the power
+map, the decisions and words 0 to 3 of the records do not change. The
+decoder sits in eu_det. No SRAM is added.
+
+10.1 Block size
+---------------
+
+A block of two bins costs no more bits per value than one of four or eight.
+A 64-bit word of four bins or a beat of eight bins still leaves 7 bits per
+value once the exponent is paid. The two-bin block has the finest exponent,
+and every block lies inside one 4-byte element, so a gather still reads one
+element per channel.
+
+10.2 Encoders
+-------------
+
+The 2-parallel FFT delivers a line as two half-line streams, bins 0 to
+D/2 - 1 and bins D/2 to D - 1, one bin of each per cycle. Both half-lines
+start at an even bin, so every block lies in one stream. eu_fft has one
+encoder per stream between its output register and the Doppler-cube writer.
+An encoder holds bin 2j and forms the word when bin 2j + 1 arrives, so each
+stream yields one word every two cycles, fully pipelined at the FFT rate.
+The exponent is found from the magnitudes of the four values and the
+mantissas are rounded half to even and clipped at 63. The encode and decode
+are functions of eu_bfp_pkg (bfp_encode, bfp_decode), used by the encoders
+and the decoder alike. Without DC_BFP the writer takes the bins unencoded,
+as before.
+
+10.3 Doppler-cube writer
+------------------------
+
+The writer packs four words (eight bins) per beat and writes each half-line
+as D/16 beats, under the same burst and 4-KB rules as the uncompressed
+cube. A line then takes 2D bytes, and its upper half-line starts D bytes
+after the line base. D ≥ 32 keeps every half-line to whole beats, and
+DC_BASE and both strides are multiples of 16, so every beat is written with
+all strobes high, as without DC_BFP. The buffer keeps its size of 128 by
+128 bits and is half used with DC_BFP.
+
+10.4 Decoder
+------------
+
+With DC_BFP eu_det's gather reads element k >> 1 of each channel, at the
+same channel stride, in place of element k. The decoder sits where the
+gather data enter eu_det's snapshot path, after eu_det_share has taken out
+eu_dar's power-map words, which are never decoded, and before the paths
+split. The snapshot write without ANG_EN, the snapshot holds in lent banks
+and eu_ang's input therefore all see decoded samples, with I in bits 15:0
+and Q in bits 31:16. The next record's gather commands are issued while the
+data of a record still return, so the parity k & 1 cannot be taken from the
+command stage. It travels with each gather, in record order, to the
+decoder, and every element of one gather uses it. Snapshots in memory stay
+4 bytes per channel, and the angle arithmetic is unchanged.
+
+10.5 Changes in eu_job
+----------------------
+
+eu_job decodes CTRL bit 28 into cfg_t.dc_bfp in both descriptor sizes. The
+bit needs no descriptor word and no validation rule, so the fetch and the
+validation are those of release 1.3. The completion status is unchanged,
+and VERSION reads 1.4.
+
+10.6 Flush and errors
+---------------------
+
+An abort or an error flushes the encoders, the writer and the decoder with
+the rest of the block. A Doppler-cube write error or a gather error ends the
+job with code AXI and its address, as for the uncompressed cube. A gather
+that reads outside a compressed cube, because the job's DC_BFP differs from
+that of the job that wrote the cube, is an ordinary gather and fails only
+where memory returns an error.
+
+10.7 Budgets
+------------
+
+The figures below are the targets of the feature. Quality is measured in
+the model against the uncompressed cube, and each figure is judged on its
+own, never pooled over levels or records.
+
+=============================================  ===================================
+Item                                           Target
+=============================================  ===================================
+FFT input rate of the 256 x 128 x 16 job with  at least 90% of two samples per
+DC_BFP, read latency 120 to 200 cycles,        cycle
+random stalls
+Doppler-cube bytes written by that job         exactly half of those without
+                                               DC_BFP
+Error power of the decoded values, complex     at least 35 dB below their signal
+Gaussian lines, each level from σ = 2 to       power at every level
+σ = 10,000 LSB alone, at least 10^5 samples
+per level
+Error power of every record's decoded          at least 30 dB below that record's
+snapshot, generator scenes with targets from   own snapshot power
+10 to 60 dB SNR, PEAK_EN = 1, at least 1,000
+records
+u* and v* in angle scenes (C = 192, 12         equal to those of the uncompressed
+transmitters, targets from 10 to 60 dB SNR,    cube for at least 99% of the
+at least 1,000 records per level)              records at every level
+Lq words in the same angle scenes              differences of the six words
+                                               reported per level (largest and
+                                               mean)
+Growth of the block in make synth (encoders,   at most 250 µm²
+writer changes, decoder, descriptor bit)
+SRAM added                                     none
+=============================================  ===================================
+
+The block stays within 40,000 µm² and 704 kbit. The cell headroom left
+after the feature is not enough for ECC on every SRAM, and neither is the
+SRAM, because the 673 kbit of 32-bit words would need about 820 kbit with
+seven check bits per word. ECC's plan has to find both.
+
+11. Reference model statistics
 ==============================
 
 The reference model sets every CFAR multiplier as the Sum-CFAR paper does

@@ -200,7 +200,7 @@ and the Sum-CFAR paper's N = 32 comparison. It is not one of the tests. It
 takes about 60 to 80 s of CPU time and fails when its Sum-2 scale differs from
 the one top_false_alarm uses (EU_FALSE_ALARM_M and EU_FALSE_ALARM_E in
 dv/model/eu_mc.h). Where it differs from the paper is described in the microarchitecture,
-section 8.
+section 11.
 
 `make synth` runs Yosys and OpenSTA with the slow-corner RVT Liberty files
 and the SRAM macros of the ASAP7 platform in the OpenROAD flow ($FLOW_HOME),
