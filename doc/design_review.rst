@@ -519,3 +519,88 @@ fix.
      - top_dar_validation (rules 23 to 28 at and one past their limits),
        top_dar_ratio (D_A unlike D_B, ρ below and above 2^14, and a job at
        D_A = 512, D_B = 32)
+
+8. Block-floating-point Doppler cube
+====================================
+
+The plan for the block-floating-point Doppler cube (the block word, its
+encode and decode, the encoders in eu_fft, the writer's beats and the
+decoder in eu_det) was reviewed in the same way, from the requirements, the
+plan and the specification. The reviewer checked that the word format, the
+encode and the decode are defined and cannot overflow for every 16-bit
+value and every 32-bit word, that a C model can reproduce them bit for bit,
+that blocks stay inside one half-line stream at every D from 32 to 512, that
+half-lines are whole 16-byte beats split at 4 KB, that overlapping slices
+write identical words, that the power map, the decisions, the records and
+REC_COUNT do not change, and that the FFT rate and the area are reachable,
+and found no fault there. These checks are covered by tb_bfp (encode of
+every 16-bit value, decode of every 32-bit word) and by top_bfp_d32 to
+top_bfp_d512 (the Doppler cube at every D against the model). The findings
+are listed below. None of the tests of this section has run on the RTL yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 38
+     - The format gives about 40 dB on Gaussian data, so at 20 dB SNR the
+       compression noise is 1% of the thermal noise and u* and v* change
+       only at near-ties. The quality target never looked at the Lq words,
+       at strong records (40 to 60 dB) where compression noise exceeds
+       thermal noise, or at one record inside a whole-cube ratio dominated
+       by the strongest cells, and a pooled Gaussian sweep measures only its
+       largest level. The targets could not fail.
+     - Medium
+     - Each figure is judged on its own. Gaussian levels are taken one by
+       one. Every record's snapshot error must be at least 30 dB below its
+       own snapshot power over scenes from 10 to 60 dB. u* and v* must be
+       equal for at least 99% of the records at every level from 10 to
+       60 dB, and the Lq differences are reported per level.
+     - bfp_quality (the model's quality check per Gaussian level, per
+       record and per angle level, with its record counts)
+   * - 39
+     - Doppler-only jobs write a compressed cube with DC_RANGE_STRIDE = 2D,
+       and a range-only job with SNAP_EN leaves DC_BFP clear. For
+       k ≥ D/2 its gather reads 4k ≥ 2D, in line r + 1 or past the end of
+       the buffer, where a DECERR ends the job with code AXI. Calling such
+       snapshots undefined in a job that completes OK would also break the
+       rule that every other byte is as the specification gives it, and
+       would take them out of the bit-exact check.
+     - Medium
+     - The gathers always read the elements that the job's own DC_BFP
+       addresses and decode only with DC_BFP, so snapshots follow from
+       memory exactly and the model reproduces them. A read error there is
+       a gather error. Matching DC_BFP is a host rule for meaningful
+       snapshots only (specification section 17.5).
+     - top_bfp_mismatch (a range-only job with DC_BFP opposite to that of
+       the cube's writer, snapshots and completion against the model),
+       top_bfp_mismatch_err (an error response on such a gather)
+   * - 40
+     - With SNAP_EN and without ANG_EN the snapshot hold is not used, so a
+       decoder placed in front of the hold would let the gathered beats go
+       to eu_wr raw. The same gather client carries eu_dar's power-map
+       words, which must not be decoded, and the next record's gather
+       commands are issued while a record's data return, so k & 1 cannot be
+       taken from the address stage.
+     - Medium
+     - The decoder sits where the gather data enter eu_det's snapshot path,
+       after eu_det_share separates eu_dar's data and before the paths
+       split, and k & 1 travels with each gather in record order.
+     - top_bfp_snap (SNAP_EN alone), top_bfp_ang (ANG_EN alone),
+       top_bfp_snap_ang (both), top_bfp_dar (with DAR_EN), records at odd
+       and even bins against the model
+   * - 41
+     - With the block at 38,598.8 µm², the plan's 300 µm² for the feature
+       left 1,101 µm² below the 40,000-µm² limit as a reserve for ECC. That
+       margin is inside the run-to-run noise of synthesis, while ECC on
+       about 70 macros needs far more, and 673 kbit of 32-bit words need
+       about 820 kbit with seven check bits, above the 704-kbit limit.
+     - Medium
+     - The feature's budget is cut to 250 µm², and the plan no longer claims
+       a reserve. ECC's own plan must find its area and SRAM.
+     - make synth (the feature's growth)
