@@ -851,7 +851,8 @@ With DC_BFP the Doppler pass stores the Doppler cube in the block format of
 section 17 of the specification, two bins to a 32-bit word, and the gathers
 of the range pass decode it. The Doppler cube is the largest buffer the
 block writes, as large as the input cube, and at two samples per cycle it
-carries half of the write traffic, so the feature halves both. The encoders
+is half of the block's write traffic. The feature halves the buffer and its
+share of the traffic. The encoders
 sit in eu_fft after the point where eu_nci takes its pairs, so the power
 map, the decisions and words 0 to 3 of the records do not change. The
 decoder sits in eu_det. No SRAM is added.
