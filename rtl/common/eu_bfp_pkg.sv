@@ -46,23 +46,21 @@ package eu_bfp_pkg;
     return expo;
   endfunction
 
-  // v / 2^e rounded half to even, saturated at 63
+  // v / 2^e rounded half to even and saturated at 63. The value fits the
+  // exponent, so the mantissa is bits e+6 to e and only bits 7:0 can be sticky.
   function automatic bfp_mant_t bfp_round(input logic signed [IqW-1:0] value,
                                           input logic [BfpExpW-1:0] expo);
-    logic signed [IqW-1:0] whole;
-    logic [IqW-1:0]        below;
-    logic [IqW-1:0]        half;
-    logic                  round_up;
-    logic signed [IqW:0]   rounded;
-    whole    = value >>> expo;
-    below    = IqW'(value) & ~({IqW{1'b1}} << expo);
-    half     = (expo == '0) ? '0 : IqW'(1) << (expo - 1'b1);
-    round_up = (expo != '0) && (below > half || (below == half && whole[0]));
-    rounded  = (IqW + 1)'(whole) + (IqW + 1)'(round_up);
-    if (rounded > (IqW + 1)'(63)) begin
-      return bfp_mant_t'(63);
+    logic [BfpMantW:0] shifted;
+    logic [       7:0] sticky_mask;
+    logic              sticky;
+    logic              round_up;
+    shifted = (BfpMantW + 1)'({value, 1'b0} >> expo);
+    for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+      sticky_mask[bit_index] = (expo > BfpExpW'(bit_index + 1));
     end
-    return bfp_mant_t'(rounded);
+    sticky   = |(value[7:0] & sticky_mask);
+    round_up = shifted[0] && (sticky || shifted[1]) && (shifted[BfpMantW:1] != BfpMantW'(63));
+    return bfp_mant_t'(shifted[BfpMantW:1] + BfpMantW'(round_up));
   endfunction
 
   function automatic bfp_word_t bfp_encode(input cplx_t even, input cplx_t odd);
