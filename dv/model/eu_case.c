@@ -1364,6 +1364,7 @@ static void case_abort_err(void) {
 #include "eu_case_cm_close.c"
 #include "eu_case_dar.c"
 #include "eu_case_dar_err.c"
+#include "eu_case_bfp.c"
 
 typedef struct {
   const char *name;
@@ -1420,7 +1421,17 @@ static const case_entry_t cases[] = {
     {"dar_scale", case_dar_scale},         {"dar_random", case_dar_random},
     {"dar_validation", case_dar_validation}, {"dar_err_sweep", case_dar_err_sweep},
     {"dar_abort_sweep", case_dar_abort_sweep}, {"dar_reset", case_dar_reset},
-    {"dar_perf", case_dar_perf}};
+    {"dar_perf", case_dar_perf},
+    {"bfp_d32", case_bfp_d32},             {"bfp_d64", case_bfp_d64},
+    {"bfp_d128", case_bfp_d128},           {"bfp_d256", case_bfp_d256},
+    {"bfp_d512", case_bfp_d512},           {"bfp_snap", case_bfp_snap},
+    {"bfp_ang", case_bfp_ang},             {"bfp_snap_ang", case_bfp_snap_ang},
+    {"bfp_dar", case_bfp_dar},             {"bfp_cm", case_bfp_cm},
+    {"bfp_chain", case_bfp_chain},         {"bfp_mismatch", case_bfp_mismatch},
+    {"bfp_mismatch_err", case_bfp_mismatch_err}, {"bfp_slices", case_bfp_slices},
+    {"bfp_abort_sweep", case_bfp_abort_sweep}, {"bfp_err_sweep", case_bfp_err_sweep},
+    {"bfp_reset", case_bfp_reset},         {"perf_bfp_aligned", case_perf_bfp_aligned},
+    {"perf_bfp_unaligned", case_perf_bfp_unaligned}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

@@ -97,6 +97,7 @@ static struct {
   int        errors;
   deck_t     dmode, rmode, combine, log2d, nlog2, kcat, gcat, pcat, edge, pass, order;
   eu_desc_t  poison;
+  eu_rng_t   bfp;
 } R;
 
 static unsigned pick(unsigned n) { return eu_rng_below(&S.rng, n); }
@@ -563,6 +564,13 @@ static eu_desc_t draw_valid(rand_job_t *rj) {
     d.snap_base = 0;
     d.snap_stride = 0;
   }
+
+  /* DC_BFP comes from a generator of its own, so every other draw of the ring
+   * stays as it was. A job whose error address or abort trigger is drawn from
+   * its Doppler-cube accesses keeps it clear, because their number changes. */
+  if (rj->inject != EU_ACC_DC && rj->inject != EU_ACC_GATHER && rj->role != ROLE_ABORT &&
+      rj->role != ROLE_ABORT_ERR)
+    d.dc_bfp = eu_rng_below(&R.bfp, 2);
   return d;
 }
 
@@ -670,6 +678,7 @@ static void describe(unsigned n, const eu_desc_t *d, const rand_job_t *rj) {
   if (rj->role != ROLE_NORMAL) printf(" | %s", role[rj->role]);
   if (rule) printf(" rule %u", rule);
   if (rj->inject >= 0) printf(" on %s", eu_acc_name[rj->inject]);
+  if (rule == 0 && d->dc_bfp) printf(" | DC_BFP");
   printf("\n");
 }
 
@@ -857,6 +866,7 @@ static void case_random(void) {
   unsigned              rule[MAX_JOBS], valid = 0;
 
   memset(&R, 0, sizeof(R));
+  eu_rng_seed(&R.bfp, ((uint64_t)S.seed << 20) ^ 0xBF9000ull);
   deck_init(&R.dmode, modes, 6);
   deck_init(&R.rmode, modes, 6);
   deck_init(&R.combine, four, 4);

@@ -1239,6 +1239,7 @@ module tb_top
   `include "tb_cm_close.svh"
   `include "tb_dar.svh"
   `include "tb_dar_err.svh"
+  `include "tb_bfp.svh"
 
   // ===========================================================================
   // Register checks
@@ -1471,6 +1472,11 @@ module tb_top
         continue;
       end
 
+      if (phase == 0 && eu_dpi_knob("reset_dc_writes") != 0) begin
+        bfp_reset_mid(phase);
+        continue;
+      end
+
       if (phase == 0 && eu_dpi_knob("cms_abort") != 0) cm_stall_abort(phase);
 
       // Reset in mid-job: the ring is run again from the start afterwards
@@ -1557,6 +1563,8 @@ module tb_top
       if (eu_dpi_knob("perf") == 1 && rate < 0.9)
         fail($sformatf("FFT input rate %.3f below 0.90", rate));
     end
+
+    if (eu_dpi_knob("bfp_bytes") != 0) bfp_bytes_check();
 
     // Window-table load, first address to last data beat
     if (eu_dpi_knob("win_limit") != 0) begin

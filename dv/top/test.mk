@@ -262,3 +262,34 @@ list-dar-err-tests:
 # (limit +10%), and with SNAP_EN at C = 192 (reported)
 perf_dar: top_dar_perf
 	@grep -h 'DAR PERF' $(BUILD)/top_dar_perf/test.log
+
+# =============================================================================
+# Block-floating-point Doppler cube
+# =============================================================================
+
+# Jobs with DC_BFP at every FFT size, with snapshots, angles, ambiguity
+# resolution and clutter maps, split flows, readers whose DC_BFP differs from
+# the writer's, slices, the abort and error sweeps and a reset, each job
+# compared with the model. make list-bfp-tests names them.
+TOP_BFP_TESTS := bfp_d32 bfp_d64 bfp_d128 bfp_d256 bfp_d512 bfp_snap bfp_ang bfp_snap_ang \
+                 bfp_dar bfp_cm bfp_chain bfp_mismatch bfp_mismatch_err bfp_slices \
+                 bfp_abort_sweep bfp_err_sweep bfp_reset
+
+# FFT input rate with DC_BFP on the 256 x 128 x 16 job (at least 90%), and its
+# Doppler-cube write bytes against the same job without DC_BFP (exactly half)
+TOP_BFP_PERF  := perf_bfp_aligned perf_bfp_unaligned
+BFP_TESTS     := $(addprefix top_,$(TOP_BFP_TESTS) $(TOP_BFP_PERF))
+
+.PHONY: $(BFP_TESTS) list-bfp-tests
+
+TESTS += $(BFP_TESTS)
+
+$(VERIF_LIB) $(VERIF_DIR)/eu_selftest: dv/model/eu_case_bfp.c
+$(VERIF_OBJ)/Vtb_top: dv/top/tb_bfp.svh dv/model/eu_case_bfp.c
+
+$(BFP_TESTS): top_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)
+
+list-bfp-tests:
+	@echo $(BFP_TESTS)
