@@ -178,7 +178,8 @@ module eu_det
   // ===========================================================================
 
   // dc_base + 4k + r * dc_range_stride, by shift and add over the ten bits of
-  // r. A gather takes far longer than these ten cycles.
+  // r. A gather takes far longer than these ten cycles. A compressed cube
+  // holds bins 2j and 2j+1 in element j, so DC_BFP reads element k >> 1.
 
   cur_state_e                cur_state_q;
   rec_t                      cur_q;
@@ -194,12 +195,14 @@ module eu_det
   logic                      cur_ready;
   logic                      dar_req_q;
   logic                      dar_cmds_done_q;
+  logic       [DopplerW-1:0] element;
 
   assign gather_en  = cfg_i.snap_en || cfg_i.ang_en;
   assign cur_free   = (cur_state_q == CurEmpty);
   assign cur_ready  = (cur_state_q == CurIssue) && queue_ready && !dar_req_q && dar_cmds_done_q;
   assign gat_valid  = cur_ready && gather_en;
   assign queue_push = cur_ready && (!gather_en || gat_ready);
+  assign element    = cfg_i.dc_bfp ? (det_i.doppler >> 1) : det_i.doppler;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,7 +240,7 @@ module eu_det
       cur_q.dflag     <= det_i.dflag;
       cur_q.rflag     <= det_i.rflag;
       cur_q.one_sided <= det_i.one_sided;
-      gather_addr_q   <= cfg_i.dc_base + ProductW'({det_i.doppler, 2'b00});
+      gather_addr_q   <= cfg_i.dc_base + ProductW'({element, 2'b00});
       addend_q        <= ProductW'(cfg_i.dc_range_stride);
       multiplier_q    <= det_i.range_bin;
     end else if (cur_state_q == CurAddr && multiplier_q != '0) begin
@@ -367,6 +370,36 @@ module eu_det
   );
 
   // ===========================================================================
+  // Compressed cube decode
+  // ===========================================================================
+
+  // Placed behind the shared client so eu_dar's words bypass it, and ahead of
+  // the beat buffer so the snapshot write and the holds both see samples.
+
+  logic                                gat_take;
+  rd_beat_t                            snap_data;
+  logic                                decode_odd;
+  logic     [$clog2(QueueDepth+1)-1:0] parity_pending;
+
+  assign gat_take = gat_valid && gat_ready;
+
+  eu_det_bfp #(
+      .Depth(QueueDepth)
+  ) u_bfp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .bfp_i         (cfg_i.dc_bfp),
+      .gather_valid_i(gat_take),
+      .gather_odd_i  (cur_q.doppler[0]),
+      .beat_valid_i  (snap_data_valid),
+      .beat_i        (data_i),
+      .beat_o        (snap_data),
+      .odd_o         (decode_odd),
+      .pending_o     (parity_pending)
+  );
+
+  // ===========================================================================
   // Snapshot beats
   // ===========================================================================
 
@@ -388,7 +421,7 @@ module eu_det
       .rsv_ready_o (snap_rsv_ready),
       .rsv_i       (rsv_i),
       .data_valid_i(snap_data_valid),
-      .data_i      (data_i),
+      .data_i      (snap_data),
       .out_valid_o (snap_valid),
       .out_ready_i (snap_pop),
       .out_o       (snap_beat),
@@ -716,7 +749,7 @@ module eu_det
   logic unused_last;
 
   assign unused_cfg  = cfg_i;
-  assign unused_last = det_i.last ^ snap_beat.last ^ held_last;
+  assign unused_last = det_i.last ^ snap_beat.last ^ held_last ^ decode_odd ^ (^parity_pending);
 
   // ===========================================================================
   // Assertions
@@ -820,5 +853,62 @@ module eu_det
   `EU_COVER(cells_read_ahead, dar_cmd_take && head_valid)
   `EU_COVER(record_waits_for_fold, (wr_state_q == WrIdle) && head_valid && !dar_ready && !halt_q)
   `EU_COVER(sample_waits_for_fold, cfg_i.ang_en && cfg_i.dar_en && snap_valid && !stream_valid)
+
+  // Gather address and decode order
+`ifndef SYNTHESIS
+  localparam int unsigned ScoreDepth = 16;
+  localparam int unsigned ScoreW = $clog2(ScoreDepth);
+
+  logic     [  ProductW-1:0] expected_addr;
+  logic     [  DopplerW-1:0] expected_element;
+  logic     [ScoreDepth-1:0] parity_score_q;
+  logic     [    ScoreW-1:0] gathers_issued_q;
+  logic     [    ScoreW-1:0] gathers_done_q;
+  logic                      expected_odd;
+  logic                      gather_done;
+  rd_beat_t                  expected_beat;
+
+  assign expected_element = cfg_i.dc_bfp ? (cur_q.doppler >> 1) : cur_q.doppler;
+  assign expected_addr    = cfg_i.dc_base + ProductW'({expected_element, 2'b00})
+                          + ProductW'(cur_q.range_bin) * ProductW'(cfg_i.dc_range_stride);
+  assign expected_odd = parity_score_q[gathers_done_q];
+  assign gather_done = snap_data_valid && data_i.last && !flush_i;
+
+  always_comb begin
+    expected_beat = data_i;
+    if (cfg_i.dc_bfp) begin
+      for (int lane = 0; lane < BeatElems; lane++) begin
+        expected_beat.data[WordBits*lane+:WordBits] =
+            eu_bfp_pkg::bfp_decode(data_i.data[WordBits*lane+:WordBits], expected_odd);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gathers_issued_q <= '0;
+      gathers_done_q   <= '0;
+    end else if (flush_i || job_start_i) begin
+      gathers_issued_q <= '0;
+      gathers_done_q   <= '0;
+    end else begin
+      gathers_issued_q <= gathers_issued_q + ScoreW'(gat_take);
+      gathers_done_q   <= gathers_done_q + ScoreW'(gather_done);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gat_take) begin
+      parity_score_q[gathers_issued_q] <= cur_q.doppler[0];
+    end
+  end
+`endif
+
+  `EU_ASSERT(gather_address, gat_valid |-> gat_cmd.addr == expected_addr)
+  `EU_ASSERT(parity_within_queue, parity_pending <= queue_count)
+  `EU_ASSERT(parity_drained, finish |-> parity_pending == '0)
+  `EU_ASSERT(parity_in_record_order, gather_done |-> decode_odd == expected_odd)
+  `EU_ASSERT(decode_clear_of_dar, snap_data_valid |-> !dar_data_valid_o)
+  `EU_ASSERT(decode_before_buffer, snap_data_valid && !flush_i |-> snap_data == expected_beat)
 
 endmodule
