@@ -403,9 +403,7 @@ static int dar_bus_check(unsigned job) {
             dar_cell_addr(d, dar_wrap_bin((int)a + off, da), r) & ~15ull;
     }
     for (unsigned c = 0; c < chan; c++)
-      beats[(uint64_t)i * chan + c] = (d->dc_base + (uint64_t)c * d->dc_chan_stride +
-                                       (uint64_t)r * d->dc_range_stride + 4ull * k) &
-                                      EU_MEM_ADDR_MASK & ~15ull;
+      beats[(uint64_t)i * chan + c] = eu_dc_addr(d, c, r, k) & EU_MEM_ADDR_MASK & ~15ull;
     last_dar[i]  = -1;
     first_gat[i] = -1;
   }
