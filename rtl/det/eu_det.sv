@@ -370,36 +370,6 @@ module eu_det
   );
 
   // ===========================================================================
-  // Compressed cube decode
-  // ===========================================================================
-
-  // Placed behind the shared client so eu_dar's words bypass it, and ahead of
-  // the beat buffer so the snapshot write and the holds both see samples.
-
-  logic                                gat_take;
-  rd_beat_t                            snap_data;
-  logic                                decode_odd;
-  logic     [$clog2(QueueDepth+1)-1:0] parity_pending;
-
-  assign gat_take = gat_valid && gat_ready;
-
-  eu_det_bfp #(
-      .Depth(QueueDepth)
-  ) u_bfp (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (flush_i),
-      .bfp_i         (cfg_i.dc_bfp),
-      .gather_valid_i(gat_take),
-      .gather_odd_i  (cur_q.doppler[0]),
-      .beat_valid_i  (snap_data_valid),
-      .beat_i        (data_i),
-      .beat_o        (snap_data),
-      .odd_o         (decode_odd),
-      .pending_o     (parity_pending)
-  );
-
-  // ===========================================================================
   // Snapshot beats
   // ===========================================================================
 
@@ -407,6 +377,7 @@ module eu_det
   logic       snap_pop;
   logic       snap_write_pop;
   logic       hold_pop;
+  snap_beat_t snap_raw;
   snap_beat_t snap_beat;
   logic       snap_busy;
 
@@ -421,11 +392,38 @@ module eu_det
       .rsv_ready_o (snap_rsv_ready),
       .rsv_i       (rsv_i),
       .data_valid_i(snap_data_valid),
-      .data_i      (snap_data),
+      .data_i      (data_i),
       .out_valid_o (snap_valid),
       .out_ready_i (snap_pop),
-      .out_o       (snap_beat),
+      .out_o       (snap_raw),
       .busy_o      (snap_busy)
+  );
+
+  // ===========================================================================
+  // Compressed cube decode
+  // ===========================================================================
+
+  // The buffer's head beat belongs to the record being split into angle
+  // samples, or without angles to the record whose snapshot is being
+  // written, which is the head of the record queue. Either record supplies
+  // the bin parity, so no queue of its own is kept. The decode sits ahead of
+  // the split, so the snapshot write and the holds both see samples.
+
+  logic snap_odd;
+  logic split_odd;
+
+  assign snap_odd       = cfg_i.ang_en ? split_odd : head.doppler[0];
+  assign snap_beat.last = snap_raw.last;
+  assign snap_beat.err  = snap_raw.err;
+
+  eu_det_bfp u_bfp (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bfp_i  (cfg_i.dc_bfp),
+      .odd_i  (snap_odd),
+      .valid_i(snap_valid && snap_pop),
+      .data_i (snap_raw.data),
+      .data_o (snap_beat.data)
   );
 
   // ===========================================================================
@@ -486,6 +484,7 @@ module eu_det
       .fold_valid_i (!cfg_i.dar_en || stream_valid),
       .fold_i       (cfg_i.dar_en ? stream_fold : '0),
       .rec_done_o   (stream_done),
+      .rec_odd_o    (split_odd),
       .beat_valid_i (snap_valid),
       .beat_ready_o (hold_pop),
       .beat_i       (snap_beat),
@@ -749,7 +748,7 @@ module eu_det
   logic unused_last;
 
   assign unused_cfg  = cfg_i;
-  assign unused_last = det_i.last ^ snap_beat.last ^ held_last ^ decode_odd ^ (^parity_pending);
+  assign unused_last = det_i.last ^ snap_beat.last ^ held_last;
 
   // ===========================================================================
   // Assertions
@@ -859,27 +858,33 @@ module eu_det
   localparam int unsigned ScoreDepth = 16;
   localparam int unsigned ScoreW = $clog2(ScoreDepth);
 
-  logic     [  ProductW-1:0] expected_addr;
-  logic     [  DopplerW-1:0] expected_element;
-  logic     [ScoreDepth-1:0] parity_score_q;
-  logic     [    ScoreW-1:0] gathers_issued_q;
-  logic     [    ScoreW-1:0] gathers_done_q;
-  logic                      expected_odd;
-  logic                      gather_done;
-  rd_beat_t                  expected_beat;
+  logic [  ProductW-1:0] expected_addr;
+  logic [  DopplerW-1:0] expected_element;
+  logic [ScoreDepth-1:0] parity_score_q;
+  logic [    ScoreW-1:0] gathers_issued_q;
+  logic [    ScoreW-1:0] gathers_split_q;
+  logic [    ScoreW-1:0] gathers_open;
+  logic                  gather_take;
+  logic                  gather_split;
+  logic                  snap_used;
+  logic                  expected_odd;
+  logic [  AxiDataW-1:0] expected_data;
 
   assign expected_element = cfg_i.dc_bfp ? (cur_q.doppler >> 1) : cur_q.doppler;
   assign expected_addr    = cfg_i.dc_base + ProductW'({expected_element, 2'b00})
                           + ProductW'(cur_q.range_bin) * ProductW'(cfg_i.dc_range_stride);
-  assign expected_odd = parity_score_q[gathers_done_q];
-  assign gather_done = snap_data_valid && data_i.last && !flush_i;
+  assign gather_take = gat_valid && gat_ready && !flush_i;
+  assign gather_split = snap_valid && snap_pop && snap_raw.last && !flush_i;
+  assign snap_used = (snap_write_pop || (smp_valid_o && smp_ready_i)) && !flush_i;
+  assign gathers_open = gathers_issued_q - gathers_split_q;
+  assign expected_odd = parity_score_q[gathers_split_q];
 
   always_comb begin
-    expected_beat = data_i;
+    expected_data = snap_raw.data;
     if (cfg_i.dc_bfp) begin
       for (int lane = 0; lane < BeatElems; lane++) begin
-        expected_beat.data[WordBits*lane+:WordBits] =
-            eu_bfp_pkg::bfp_decode(data_i.data[WordBits*lane+:WordBits], expected_odd);
+        expected_data[WordBits*lane+:WordBits] =
+            eu_bfp_pkg::bfp_decode(snap_raw.data[WordBits*lane+:WordBits], expected_odd);
       end
     end
   end
@@ -887,28 +892,28 @@ module eu_det
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gathers_issued_q <= '0;
-      gathers_done_q   <= '0;
+      gathers_split_q  <= '0;
     end else if (flush_i || job_start_i) begin
       gathers_issued_q <= '0;
-      gathers_done_q   <= '0;
+      gathers_split_q  <= '0;
     end else begin
-      gathers_issued_q <= gathers_issued_q + ScoreW'(gat_take);
-      gathers_done_q   <= gathers_done_q + ScoreW'(gather_done);
+      gathers_issued_q <= gathers_issued_q + ScoreW'(gather_take);
+      gathers_split_q  <= gathers_split_q + ScoreW'(gather_split);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (gat_take) begin
+    if (gather_take) begin
       parity_score_q[gathers_issued_q] <= cur_q.doppler[0];
     end
   end
 `endif
 
   `EU_ASSERT(gather_address, gat_valid |-> gat_cmd.addr == expected_addr)
-  `EU_ASSERT(parity_within_queue, parity_pending <= queue_count)
-  `EU_ASSERT(parity_drained, finish |-> parity_pending == '0)
-  `EU_ASSERT(parity_in_record_order, gather_done |-> decode_odd == expected_odd)
-  `EU_ASSERT(decode_clear_of_dar, snap_data_valid |-> !dar_data_valid_o)
-  `EU_ASSERT(decode_before_buffer, snap_data_valid && !flush_i |-> snap_data == expected_beat)
+  `EU_ASSERT(parity_has_gather, snap_valid && !flush_i |-> gathers_open != '0)
+  `EU_ASSERT(parity_held_by_queue, 32'(gathers_open) <= 32'(queue_count))
+  `EU_ASSERT(parity_in_record_order, snap_used |-> snap_odd == expected_odd)
+  `EU_ASSERT(parity_drained, finish |-> gathers_open == '0)
+  `EU_ASSERT(decode_before_split, snap_used |-> snap_beat.data == expected_data)
 
 endmodule

@@ -21,6 +21,7 @@ module eu_det_hold
     input  logic                                      fold_valid_i,
     input  logic       [ DarFoldW-1:0]                fold_i,
     output logic                                      rec_done_o,
+    output logic                                      rec_odd_o,
     input  logic                                      beat_valid_i,
     output logic                                      beat_ready_o,
     input  snap_beat_t                                beat_i,
@@ -109,6 +110,7 @@ module eu_det_hold
   assign beat_ready_o  = smp_take && lane_last;
   assign doppler_pop   = smp_take && elem_last;
   assign rec_done_o    = doppler_pop;
+  assign rec_odd_o     = doppler[0];
 
   assign smp_o.sample  = beat_i.data[ElemW*lane_q+:ElemW];
   assign smp_o.chan    = chan_q;
