@@ -178,7 +178,8 @@ module eu_det
   // ===========================================================================
 
   // dc_base + 4k + r * dc_range_stride, by shift and add over the ten bits of
-  // r. A gather takes far longer than these ten cycles.
+  // r. A gather takes far longer than these ten cycles. A compressed cube
+  // holds bins 2j and 2j+1 in element j, so DC_BFP reads element k >> 1.
 
   cur_state_e                cur_state_q;
   rec_t                      cur_q;
@@ -194,12 +195,14 @@ module eu_det
   logic                      cur_ready;
   logic                      dar_req_q;
   logic                      dar_cmds_done_q;
+  logic       [DopplerW-1:0] element;
 
   assign gather_en  = cfg_i.snap_en || cfg_i.ang_en;
   assign cur_free   = (cur_state_q == CurEmpty);
   assign cur_ready  = (cur_state_q == CurIssue) && queue_ready && !dar_req_q && dar_cmds_done_q;
   assign gat_valid  = cur_ready && gather_en;
   assign queue_push = cur_ready && (!gather_en || gat_ready);
+  assign element    = cfg_i.dc_bfp ? (det_i.doppler >> 1) : det_i.doppler;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,7 +240,7 @@ module eu_det
       cur_q.dflag     <= det_i.dflag;
       cur_q.rflag     <= det_i.rflag;
       cur_q.one_sided <= det_i.one_sided;
-      gather_addr_q   <= cfg_i.dc_base + ProductW'({det_i.doppler, 2'b00});
+      gather_addr_q   <= cfg_i.dc_base + ProductW'({element, 2'b00});
       addend_q        <= ProductW'(cfg_i.dc_range_stride);
       multiplier_q    <= det_i.range_bin;
     end else if (cur_state_q == CurAddr && multiplier_q != '0) begin
@@ -374,6 +377,7 @@ module eu_det
   logic       snap_pop;
   logic       snap_write_pop;
   logic       hold_pop;
+  snap_beat_t snap_raw;
   snap_beat_t snap_beat;
   logic       snap_busy;
 
@@ -391,8 +395,35 @@ module eu_det
       .data_i      (data_i),
       .out_valid_o (snap_valid),
       .out_ready_i (snap_pop),
-      .out_o       (snap_beat),
+      .out_o       (snap_raw),
       .busy_o      (snap_busy)
+  );
+
+  // ===========================================================================
+  // Compressed cube decode
+  // ===========================================================================
+
+  // The buffer's head beat belongs to the record being split into angle
+  // samples, or without angles to the record whose snapshot is being
+  // written, which is the head of the record queue. Either record supplies
+  // the bin parity, so no queue of its own is kept. The decode sits ahead of
+  // the split, so the snapshot write and the holds both see samples.
+
+  logic snap_odd;
+  logic split_odd;
+
+  assign snap_odd       = cfg_i.ang_en ? split_odd : head.doppler[0];
+  assign snap_beat.last = snap_raw.last;
+  assign snap_beat.err  = snap_raw.err;
+
+  eu_det_bfp u_bfp (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bfp_i  (cfg_i.dc_bfp),
+      .odd_i  (snap_odd),
+      .valid_i(snap_valid && snap_pop),
+      .data_i (snap_raw.data),
+      .data_o (snap_beat.data)
   );
 
   // ===========================================================================
@@ -453,6 +484,7 @@ module eu_det
       .fold_valid_i (!cfg_i.dar_en || stream_valid),
       .fold_i       (cfg_i.dar_en ? stream_fold : '0),
       .rec_done_o   (stream_done),
+      .rec_odd_o    (split_odd),
       .beat_valid_i (snap_valid),
       .beat_ready_o (hold_pop),
       .beat_i       (snap_beat),
@@ -820,5 +852,68 @@ module eu_det
   `EU_COVER(cells_read_ahead, dar_cmd_take && head_valid)
   `EU_COVER(record_waits_for_fold, (wr_state_q == WrIdle) && head_valid && !dar_ready && !halt_q)
   `EU_COVER(sample_waits_for_fold, cfg_i.ang_en && cfg_i.dar_en && snap_valid && !stream_valid)
+
+  // Gather address and decode order
+`ifndef SYNTHESIS
+  localparam int unsigned ScoreDepth = 16;
+  localparam int unsigned ScoreW = $clog2(ScoreDepth);
+
+  logic [  ProductW-1:0] expected_addr;
+  logic [  DopplerW-1:0] expected_element;
+  logic [ScoreDepth-1:0] parity_score_q;
+  logic [    ScoreW-1:0] gathers_issued_q;
+  logic [    ScoreW-1:0] gathers_split_q;
+  logic [    ScoreW-1:0] gathers_open;
+  logic                  gather_take;
+  logic                  gather_split;
+  logic                  snap_used;
+  logic                  expected_odd;
+  logic [  AxiDataW-1:0] expected_data;
+
+  assign expected_element = cfg_i.dc_bfp ? (cur_q.doppler >> 1) : cur_q.doppler;
+  assign expected_addr    = cfg_i.dc_base + ProductW'({expected_element, 2'b00})
+                          + ProductW'(cur_q.range_bin) * ProductW'(cfg_i.dc_range_stride);
+  assign gather_take = gat_valid && gat_ready && !flush_i;
+  assign gather_split = snap_valid && snap_pop && snap_raw.last && !flush_i;
+  assign snap_used = (snap_write_pop || (smp_valid_o && smp_ready_i)) && !flush_i;
+  assign gathers_open = gathers_issued_q - gathers_split_q;
+  assign expected_odd = parity_score_q[gathers_split_q];
+
+  always_comb begin
+    expected_data = snap_raw.data;
+    if (cfg_i.dc_bfp) begin
+      for (int lane = 0; lane < BeatElems; lane++) begin
+        expected_data[WordBits*lane+:WordBits] =
+            eu_bfp_pkg::bfp_decode(snap_raw.data[WordBits*lane+:WordBits], expected_odd);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gathers_issued_q <= '0;
+      gathers_split_q  <= '0;
+    end else if (flush_i || job_start_i) begin
+      gathers_issued_q <= '0;
+      gathers_split_q  <= '0;
+    end else begin
+      gathers_issued_q <= gathers_issued_q + ScoreW'(gather_take);
+      gathers_split_q  <= gathers_split_q + ScoreW'(gather_split);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gather_take) begin
+      parity_score_q[gathers_issued_q] <= cur_q.doppler[0];
+    end
+  end
+`endif
+
+  `EU_ASSERT(gather_address, gat_valid |-> gat_cmd.addr == expected_addr)
+  `EU_ASSERT(parity_has_gather, snap_valid && !flush_i |-> gathers_open != '0)
+  `EU_ASSERT(parity_held_by_queue, 32'(gathers_open) <= 32'(queue_count))
+  `EU_ASSERT(parity_in_record_order, snap_used |-> snap_odd == expected_odd)
+  `EU_ASSERT(parity_drained, finish |-> gathers_open == '0)
+  `EU_ASSERT(decode_before_split, snap_used |-> snap_beat.data == expected_data)
 
 endmodule
