@@ -899,3 +899,87 @@ without interference is 5.6 dB at 10 dB interference and 9.6 dB at 15 dB,
 and the paper does not define its interference power further. Sum_8 at order
 19 is 3.8 dB from the best against the paper's 2.2 dB, because the model
 uses kn = 24 there. Window lengths 16 and 100 are not computed.
+
+11. Block-floating-point Doppler cube
+=====================================
+
+With DC_BFP (CTRL bit 28) a job stores its Doppler cube as one 32-bit block
+word per pair of bins 2j and 2j + 1 of a line, and the gathers of SNAP_EN
+and ANG_EN decode it. The word format and its encode and decode are the
+functions bfp_encode and bfp_decode of eu_bfp_pkg.
+
+11.1 Gathers in eu_det
+----------------------
+
+With DC_BFP the gather of a record at Doppler bin k reads element k >> 1 of
+every channel, at DC_BASE + r·DC_RANGE_STRIDE + 4·(k >> 1) + c·DC_CHAN_STRIDE.
+Only the start address of the gather command changes, so eu_rd fetches and
+packs the elements as before, four channels to a beat from lane 0. The
+elements read are always those that the job's own DC_BFP addresses,
+whatever wrote the cube.
+
+The decode, eu_det_bfp, sits on the head beat of the snapshot beat buffer
+(eu_det_snap). eu_det_share has already routed eu_dar's power-map beats
+elsewhere, so they are never decoded. The snapshot write without ANG_EN and
+eu_det_hold, which feeds eu_ang and the snapshot holds, both take the
+decoded beat, so every path downstream sees 32-bit samples (I in 15:0, Q in
+31:16). All four lanes are decoded with the same bin parity k & 1, because
+a beat holds the elements of one record only. Without DC_BFP the beat passes
+unchanged and no cycle changes.
+
+The parity is not queued separately. Beats leave the buffer in record
+order, and every beat of a record leaves before the first beat of the next
+one. The record that owns the head beat is therefore known from the stage
+that consumes it, as listed below.
+
+========================  ====================================================
+Job                       Owner of the head beat
+========================  ====================================================
+ANG_EN set                Head of eu_det_hold's queue of Doppler bins, the
+                          record being split into angle samples
+ANG_EN clear, SNAP_EN     Head of the record queue, the record whose snapshot
+                          is being written
+========================  ====================================================
+
+A record leaves either queue only after its last beat has left the buffer,
+so the parity of every beat still in flight is held in one of them. A flush
+empties the buffer and both queues together, so no parity can outlive its
+gather. Read errors and aborts therefore need no handling of their own.
+
+11.2 Checks
+-----------
+
+The assertions of eu_det below check the gathers against a scoreboard of
+their own, which records k & 1 of every gather command as it is issued.
+
+======================  ======================================================
+Assertion               Property
+======================  ======================================================
+gather_address          Every gather command starts at the address of the
+                        first paragraph of section 11.1, with and without
+                        DC_BFP
+parity_has_gather       A beat in the buffer belongs to an issued gather
+                        whose last beat has not yet left
+parity_held_by_queue    The gathers still open never outnumber the records
+                        in the record queue
+parity_in_record_order  The parity used on a consumed beat is that of the
+                        oldest open gather
+parity_drained          No gather is open when the range pass finishes
+decode_before_split     Every consumed beat equals bfp_decode of the raw
+                        beat with the scoreboard's parity, or the raw beat
+                        without DC_BFP
+======================  ======================================================
+
+eu_det_bfp also checks that the data pass unchanged without DC_BFP, and
+holds the cover points decoded_even and decoded_odd.
+
+11.3 Area
+---------
+
+The decode adds no flops. eu_det measures 1,698.0 µm² before the change and
+1,790.0 µm² after it in make synth SYNTH_TOP=eu_det, so the gathers take
+92.0 µm² of the feature's 250 µm². Nearly all of it is the four lane
+decoders with their bypass. A version with a queue of parities beside the
+gather commands measured 1,789.4 µm², so taking the parity from the
+consuming record is chosen for having no state of its own to flush or to
+overflow, not for its area.

@@ -519,3 +519,52 @@ fix.
      - top_dar_validation (rules 23 to 28 at and one past their limits),
        top_dar_ratio (D_A unlike D_B, ρ below and above 2^14, and a job at
        D_A = 512, D_B = 32)
+
+8. Block-floating-point Doppler cube
+====================================
+
+The plan for the block-floating-point Doppler cube (the block word, the
+encoders and writer of eu_fft, the decoding gathers of eu_det and the DC_BFP
+bit) was reviewed from the requirements, the plan and the specification.
+The findings on the range-pass gathers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 38
+     - Doppler-only jobs write a compressed cube with DC_RANGE_STRIDE = 2D,
+       and a range-only job with SNAP_EN leaves DC_BFP clear. For k ≥ D/2
+       its gather reads 4k ≥ 2D, in line r + 1 or past the end of the
+       buffer, where a DECERR ends the job. Calling such snapshots undefined
+       in a job that completes OK would also take them out of the bit-exact
+       check.
+     - Medium
+     - Gathers always read the elements that the job's own DC_BFP
+       addresses (4k without it, 4·(k >> 1) with it) and decode them only
+       with DC_BFP, so snapshots follow from memory exactly. An error there
+       is a gather error. Matching DC_BFP is a host rule for meaningful
+       snapshots only.
+     - top_bfp_mismatch (DC_BFP opposite to the cube's writer, snapshots
+       and completion against the model), top_bfp_mismatch_err (an error
+       on such a gather), the gather_address assertion of eu_det
+   * - 39
+     - Decoding at the snapshot holds misses paths. With SNAP_EN and without
+       ANG_EN the holds are not used and gathered beats go straight to
+       eu_wr, the shared gather client also carries eu_dar's power-map
+       words, and the next record's gather commands are issued while a
+       record's data still return, so k & 1 cannot be taken from the
+       address stage.
+     - Medium
+     - The decode sits on the head beat of eu_det's snapshot beat buffer,
+       after eu_det_share has routed eu_dar's beats and before the snapshot
+       write and eu_det_hold split, and takes k & 1 from the record that
+       consumes the beat (architecture section 11.1).
+     - top_bfp_snap, top_bfp_ang, top_bfp_snap_ang and top_bfp_dar, at odd
+       and even bins against the model, and the parity and decode
+       assertions of eu_det

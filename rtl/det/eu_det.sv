@@ -875,7 +875,7 @@ module eu_det
                           + ProductW'(cur_q.range_bin) * ProductW'(cfg_i.dc_range_stride);
   assign gather_take = gat_valid && gat_ready && !flush_i;
   assign gather_split = snap_valid && snap_pop && snap_raw.last && !flush_i;
-  assign snap_used = (snap_write_pop || (smp_valid_o && smp_ready_i)) && !flush_i;
+  assign snap_used = (cfg_i.ang_en ? smp_valid_o && smp_ready_i : snap_write_pop) && !flush_i;
   assign gathers_open = gathers_issued_q - gathers_split_q;
   assign expected_odd = parity_score_q[gathers_split_q];
 
