@@ -915,17 +915,40 @@ all strobes high, as without DC_BFP. The buffer keeps its size of 128 by
 10.4 Decoder
 ------------
 
-With DC_BFP eu_det's gather reads element k >> 1 of each channel, at the
-same channel stride, in place of element k. The decoder sits where the
-gather data enter eu_det's snapshot path, after eu_det_share has taken out
-eu_dar's power-map words, which are never decoded, and before the paths
-split. The snapshot write without ANG_EN, the snapshot holds in lent banks
-and eu_ang's input therefore all see decoded samples, with I in bits 15:0
-and Q in bits 31:16. The next record's gather commands are issued while the
-data of a record still return, so the parity k & 1 cannot be taken from the
-command stage. It travels with each gather, in record order, to the
-decoder, and every element of one gather uses it. Snapshots in memory stay
-4 bytes per channel, and the angle arithmetic is unchanged.
+With DC_BFP the gather of a record at Doppler bin k reads element k >> 1 of
+every channel, at DC_BASE + r·DC_RANGE_STRIDE + 4·(k >> 1) + c·DC_CHAN_STRIDE.
+Only the start address of the gather command changes, so eu_rd fetches and
+packs the elements as before, four channels to a beat from lane 0. The
+elements read are always those that the job's own DC_BFP addresses,
+whatever wrote the cube.
+
+The decode, eu_det_bfp, sits on the head beat of the snapshot beat buffer
+(eu_det_snap). eu_det_share has already routed eu_dar's power-map beats
+elsewhere, so they are never decoded. The snapshot write without ANG_EN and
+eu_det_hold, which feeds eu_ang and the snapshot holds, both take the
+decoded beat, so every path downstream sees 32-bit samples (I in 15:0, Q in
+31:16). All four lanes are decoded with the same bin parity k & 1, because
+a beat holds the elements of one record only. Without DC_BFP the beat passes
+unchanged and no cycle changes.
+
+The parity is not queued separately. Beats leave the buffer in record
+order, and every beat of a record leaves before the first beat of the next
+one. The record that owns the head beat is therefore known from the stage
+that consumes it, as listed below.
+
+========================  ====================================================
+Job                       Owner of the head beat
+========================  ====================================================
+ANG_EN set                Head of eu_det_hold's queue of Doppler bins, the
+                          record being split into angle samples
+ANG_EN clear, SNAP_EN     Head of the record queue, the record whose snapshot
+                          is being written
+========================  ====================================================
+
+A record leaves either queue only after its last beat has left the buffer,
+so the parity of every beat still in flight is held in one of them. A flush
+empties the buffer and both queues together, so no parity can outlive its
+gather. Read errors and aborts therefore need no handling of their own.
 
 10.5 Changes in eu_job
 ----------------------
@@ -945,7 +968,34 @@ that reads outside a compressed cube, because the job's DC_BFP differs from
 that of the job that wrote the cube, is an ordinary gather and fails only
 where memory returns an error.
 
-10.7 Budgets
+10.7 Checks
+-----------
+
+The assertions of eu_det below check the gathers against a scoreboard of
+their own, which records k & 1 of every gather command as it is issued.
+
+======================  ======================================================
+Assertion               Property
+======================  ======================================================
+gather_address          Every gather command starts at the address of the
+                        first paragraph of section 10.4, with and without
+                        DC_BFP
+parity_has_gather       A beat in the buffer belongs to an issued gather
+                        whose last beat has not yet left
+parity_held_by_queue    The gathers still open never outnumber the records
+                        in the record queue
+parity_in_record_order  The parity used on a consumed beat is that of the
+                        oldest open gather
+parity_drained          No gather is open when the range pass finishes
+decode_before_split     Every consumed beat equals bfp_decode of the raw
+                        beat with the scoreboard's parity, or the raw beat
+                        without DC_BFP
+======================  ======================================================
+
+eu_det_bfp also checks that the data pass unchanged without DC_BFP, and
+holds the cover points decoded_even and decoded_odd.
+
+10.8 Budgets
 ------------
 
 The figures below are the targets of the feature. Quality is measured in
@@ -983,6 +1033,14 @@ The block stays within 40,000 µm² and 704 kbit. The cell headroom left
 after the feature is not enough for ECC on every SRAM, and neither is the
 SRAM, because the 673 kbit of 32-bit words would need about 820 kbit with
 seven check bits per word. ECC's plan has to find both.
+
+The decode adds no flops. eu_det measures 1,698.0 µm² before the change and
+1,790.0 µm² after it in make synth SYNTH_TOP=eu_det, so the gathers take
+92.0 µm² of the feature's 250 µm². Nearly all of it is the four lane
+decoders with their bypass. A version with a queue of parities beside the
+gather commands measured 1,789.4 µm², so taking the parity from the
+consuming record is chosen for having no state of its own to flush or to
+overflow, not for its area.
 
 11. Reference model statistics
 ==============================

@@ -588,12 +588,15 @@ are listed below. None of the tests of this section has run on the RTL yet.
        commands are issued while a record's data return, so k & 1 cannot be
        taken from the address stage.
      - Medium
-     - The decoder sits where the gather data enter eu_det's snapshot path,
-       after eu_det_share separates eu_dar's data and before the paths
-       split, and k & 1 travels with each gather in record order.
+     - The decoder sits on the head beat of eu_det's snapshot beat buffer,
+       after eu_det_share has routed eu_dar's beats and before the snapshot
+       write and eu_det_hold split. k & 1 is taken from the record that
+       consumes the beat, which the record queue and the hold's bin queue
+       keep in record order.
      - top_bfp_snap (SNAP_EN alone), top_bfp_ang (ANG_EN alone),
        top_bfp_snap_ang (both), top_bfp_dar (with DAR_EN), records at odd
-       and even bins against the model
+       and even bins against the model, and eu_det's parity and decode
+       assertions
    * - 41
      - With the block at 38,598.8 µm², the plan's 300 µm² for the feature
        left 1,101 µm² below the 40,000-µm² limit as a reserve for ECC. That
