@@ -295,7 +295,12 @@ A descriptor is handled in these steps:
    DAR_EN set in the CTRL word of that run, the 16 bytes at offset 0xB0
    follow as a second burst of one beat. Without DAR_EN they are not
    fetched and the run is the whole fetch. An error response on any beat of
-   the fetch is a descriptor fetch error (section 12).
+   the fetch is a descriptor fetch error (section 12). After an error
+   response on a beat of the first run, the 16 bytes at 0xB0 are not read,
+   whatever the CTRL word holds, and the descriptor completes with code AXI
+   and the address of the first failing beat of the run. Where the run is
+   split, whether its second burst is issued after an error on the first is
+   free.
 2. The fields are validated (section 6). A descriptor that fails is not run.
 3. The configuration is latched for the job. Per-job counters are cleared.
 4. If the Doppler pass is selected, the window table is read, then the
