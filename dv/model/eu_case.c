@@ -1420,7 +1420,7 @@ static const case_entry_t cases[] = {
     {"dar_scale", case_dar_scale},         {"dar_random", case_dar_random},
     {"dar_validation", case_dar_validation}, {"dar_err_sweep", case_dar_err_sweep},
     {"dar_abort_sweep", case_dar_abort_sweep}, {"dar_reset", case_dar_reset},
-    {"dar_perf", case_dar_perf}};
+    {"dar_perf", case_dar_perf},           {"dar_fetch_err", case_dar_fetch_err}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

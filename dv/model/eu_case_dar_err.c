@@ -61,6 +61,16 @@ static struct {
   unsigned   bursts[MAX_PHASES][MAX_JOBS];
   unsigned   long_bursts[MAX_PHASES][MAX_JOBS];
 
+  /* bursts that read a descriptor's beat at 0xB0, by job index */
+  unsigned   dar_beat_reads[MAX_PHASES][MAX_JOBS];
+  unsigned   dar_beat_long[MAX_PHASES][MAX_JOBS];
+
+  /* failing fetch beats of dar_fetch_err */
+  unsigned   fetch_job[DE_PLACE_MAX];
+  uint64_t   fetch_addr[DE_PLACE_MAX];
+  unsigned   fetch_resp[DE_PLACE_MAX];
+  unsigned   fetches;
+
   /* bus state at every ABORT write, by job index of phase 0 */
   int        abort_seen[MAX_JOBS];
   unsigned   abort_in_flight[MAX_JOBS];
@@ -268,6 +278,18 @@ void eu_dar_job_reads(long long cpl_addr, int bursts, int long_bursts) {
         E.bursts[p][n]      = (unsigned)bursts;
         E.long_bursts[p][n] = (unsigned)long_bursts;
       }
+}
+
+/* A read burst, which may cover some descriptor's beat at 0xB0 */
+void eu_dar_fetch_read(long long bus_addr, int beats) {
+  uint64_t addr = (uint64_t)bus_addr & EU_MEM_ADDR_MASK;
+  for (unsigned p = 0; p < S.phases; p++)
+    for (unsigned n = 0; n < S.ring[p].count && n < MAX_JOBS; n++) {
+      uint64_t beat = (S.job[p][n].desc_addr + EU_DESC_DAR) & EU_MEM_ADDR_MASK;
+      if (beat < addr || beat >= addr + 16ull * (unsigned)beats) continue;
+      E.dar_beat_reads[p][n]++;
+      if (beats != 1) E.dar_beat_long[p][n]++;
+    }
 }
 
 /* Bus state of a job at its ABORT write, with the record beats written so
@@ -661,6 +683,123 @@ static void case_dar_err_sweep(void) {
   set_knob("rd_lat_max", 120);
   set_knob("wr_lat_min", 200);
   set_knob("wr_lat_max", 400);
+}
+
+/* ===========================================================================
+ * Errors on the first fetch run
+ * =========================================================================== */
+
+/* Slots 0 and 16 start 128 bytes below a 4-KB boundary, so their first run
+ * is split after eight beats */
+#define DE_FETCH_SLOTS   21
+#define DE_FETCH_SPLIT   16
+
+static int post_dar_fetch_err(void) {
+  int errors = 0;
+  if (!E.bus) {
+    printf("ERROR: %s: no bus run, the reads of the beats at 0xB0 are not checked\n", S.name);
+    return 1;
+  }
+
+  /* one single-beat burst at 0xB0 for a fetch that goes on, none after an error */
+  for (unsigned n = 0; n < S.ring[0].count; n++) {
+    const job_t *j      = &S.job[0][n];
+    int          failed = 0;
+    for (unsigned f = 0; f < E.fetches; f++) failed |= E.fetch_job[f] == n;
+    unsigned want = !failed && eu_fetch_dar(&j->desc);
+    int      bad  = E.dar_beat_reads[0][n] != want || E.dar_beat_long[0][n] != 0;
+    printf("%s%s descriptor %u at %010llx: DAR_EN %u, %s, %u bursts read the beat at 0xB0 "
+           "(%u of them longer than one beat), expected %u\n",
+           bad ? "ERROR: " : "", S.name, n, (unsigned long long)j->desc_addr, j->desc.dar_en,
+           failed ? "fetch error on the first run" : "fetched", E.dar_beat_reads[0][n],
+           E.dar_beat_long[0][n], want);
+    errors += bad;
+  }
+
+  /* status words of a failed fetch: AXI, the first failing beat, counts 0 */
+  for (unsigned f = 0; f < E.fetches; f++) {
+    const job_t *j = &S.job[0][E.fetch_job[f]];
+    uint32_t     got[8];
+    uint32_t     want[8] = {EU_CPL_DONE | EU_CODE_AXI, 0, 0, 0, 0, (uint32_t)E.fetch_addr[f],
+                            (uint32_t)((E.fetch_addr[f] >> 32) & 0xFFu) | (E.fetch_resp[f] << 9), 0};
+    int          bad = 0;
+    for (unsigned w = 0; w < 8; w++) {
+      got[w] = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_WORD + 4 * w);
+      bad |= got[w] != want[w];
+    }
+    printf("%s%s descriptor %u status: %08x %08x %08x %08x %08x %08x %08x %08x\n",
+           bad ? "ERROR: " : "", S.name, E.fetch_job[f], got[0], got[1], got[2], got[3], got[4],
+           got[5], got[6], got[7]);
+    if (bad)
+      printf("ERROR: %s descriptor %u status expected: %08x 0 0 0 0 %08x %08x 0\n", S.name,
+             E.fetch_job[f], want[0], want[5], want[6]);
+    errors += bad;
+  }
+  return errors + de_check_reads();
+}
+
+/* Error responses on beats of the first fetch run of 256-byte descriptors,
+ * most of them with DAR_EN, each followed by a DAR job that runs. The
+ * failing descriptors' own buffers are watched for any access. */
+static void case_dar_fetch_err(void) {
+  static const struct {
+    unsigned    beat;
+    unsigned    resp;
+    unsigned    later;
+    int         dar_en;
+    const char *what;
+  } at[] = {{9, 3, 0, 1, "DECERR on beat 9, in the second burst of a split run"},
+            {0, 2, 0, 1, "SLVERR on beat 0, the CTRL word"},
+            {0, 2, 0, 0, "SLVERR on beat 0 of a descriptor without DAR_EN"},
+            {5, 3, 0, 1, "DECERR on beat 5"},
+            {10, 2, 0, 1, "SLVERR on beat 10, the last of the run"},
+            {10, 3, 0, 0, "DECERR on beat 10 of a descriptor without DAR_EN"},
+            {4, 2, 7, 1, "SLVERR on beat 4 and DECERR on beat 7"},
+            {8, 3, 0, 1, "DECERR on beat 8, the angle words"},
+            {7, 2, 0, 1, "SLVERR on beat 7, the last of the first burst of a split run"},
+            {1, 2, 0, 1, "SLVERR on beat 1"}};
+  const unsigned places = sizeof(at) / sizeof(at[0]);
+  eu_desc_t      bad[sizeof(at) / sizeof(at[0])];
+  memset(&E, 0, sizeof(E));
+
+  uint64_t base = round_up(S.next, 4096) + 4096 - 128;
+  ring4k_at(0, base, DE_FETCH_SLOTS, EU_DESC_SIZE_LARGE);
+
+  /* The testbench returns 0xDEADBEEF on an error beat, which has DAR_EN set,
+   * so an error on beat 0 also checks that its data are not used. */
+  uint64_t lo = round_up(S.next, 4096);
+  S.next      = lo;
+  for (unsigned i = 0; i < places; i++) {
+    bad[i]        = de_valid_job(5, 40 + 30 * i, 3, 5 + i % 3, DE_RATIO_ONE + DE_RATIO_ONE / 8);
+    bad[i].dar_en = at[i].dar_en;
+  }
+  S.watch[S.watches].lo = lo;
+  S.watch[S.watches].hi = S.next;
+  S.watches++;
+
+  for (unsigned i = 0; i < places; i++) {
+    unsigned n = de_add(0, &bad[i]);
+    uint64_t a = S.job[0][n].desc_addr;
+    de_require(ring4k_straddles(0, n) == (n % DE_FETCH_SPLIT == 0), "split run not where planned");
+    de_require(!at[i].later || at[i].later > at[i].beat, "second error before the first");
+    add_inject(a + 16ull * at[i].beat, 0, at[i].resp);
+    if (at[i].later) {
+      add_inject(a + 16ull * at[i].later, 0, at[i].resp ^ 1);
+      S.inj[S.injects - 1].tag = EU_ACC_FETCH;
+    }
+    E.fetch_job[E.fetches]    = n;
+    E.fetch_addr[E.fetches]   = (a + 16ull * at[i].beat) & EU_MEM_ADDR_MASK;
+    E.fetch_resp[E.fetches++] = at[i].resp;
+    de_describe(0, n, at[i].what);
+
+    eu_desc_t next = de_valid_job(5 + i % 2, 400 + 50 * i, 2 + i % 3, 5 + i % 4,
+                                  DE_RATIO_ONE + DE_RATIO_ONE / 16);
+    de_describe(0, de_add(0, &next), "after the fetch error");
+  }
+
+  S.explicit_status = 1;
+  S.post            = post_dar_fetch_err;
+  set_knob("dar_watch", 1);
 }
 
 /* ===========================================================================

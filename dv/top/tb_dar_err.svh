@@ -7,6 +7,10 @@
   import "DPI-C" function void eu_dar_bus_on();
   import "DPI-C" function int eu_dar_map_read(input longint addr);
   import "DPI-C" function void eu_dar_err_read(input int pending);
+  import "DPI-C" function void eu_dar_fetch_read(
+    input longint addr,
+    input int     beats
+  );
   import "DPI-C" function void eu_dar_job_reads(
     input longint cpl_addr,
     input int     bursts,
@@ -68,6 +72,7 @@
           automatic bit is_map = eu_dar_map_read(longint'(araddr)) != 0;
           automatic int where = eu_dpi_classify(longint'(araddr), 0);
           if (counted(where) && where % 16 == AccFetch) dar_job = where / 16;
+          eu_dar_fetch_read(longint'(araddr), int'(arlen) + 1);
           dar_read_q.push_back(is_map);
           if (is_map) begin
             dar_in_flight++;

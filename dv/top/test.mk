@@ -239,9 +239,10 @@ top_frame: $(VERIF_OBJ)/Vtb_top
 
 # Rules 23 to 28 at and past their limits, DAR read errors at several
 # placements with record writes outstanding and on the fetch beat at 0xB0,
+# errors on the first fetch run of DAR_EN descriptors (no read at 0xB0),
 # aborts swept over a DAR job, a reset with DAR reads in flight, and the
 # range-pass budget. make list-dar-err-tests names them.
-TOP_DAR_ERR_TESTS := dar_validation dar_err_sweep dar_abort_sweep dar_reset dar_perf
+TOP_DAR_ERR_TESTS := dar_validation dar_err_sweep dar_fetch_err dar_abort_sweep dar_reset dar_perf
 DAR_ERR_TESTS     := $(addprefix top_,$(TOP_DAR_ERR_TESTS))
 
 .PHONY: $(DAR_ERR_TESTS) list-dar-err-tests perf_dar
