@@ -11,6 +11,7 @@ COV_SV   := $(sort $(wildcard dv/coverage/*.sv))
 COV_UNIT := dv/coverage/eu_fifo_cov.sv dv/coverage/eu_det_cov.sv dv/coverage/eu_ring_cov.sv
 COV_ANG  := dv/coverage/eu_ang_in_cov.sv dv/coverage/eu_ang_eng_cov.sv
 COV_CM   := dv/coverage/eu_cm_cov.sv
+COV_DAR  := dv/coverage/eu_dar_cov.sv
 
 ifeq ($(COVERAGE),1)
 COV_FLAGS    := --coverage-line --coverage-user -Wno-UNOPTFLAT dv/coverage/coverage.vlt
@@ -27,6 +28,9 @@ tb_ang: COV_SRCS = $(COV_UNIT) $(COV_ANG)
 # which count only where eu_thr applies the combination.
 tb_cm: COV_SRCS = $(COV_UNIT) $(COV_CM)
 tb_cm: COV_FLAGS += +define+EU_CM_COV_UNIT
+# tb_dar names its eu_dar u_dut, which counts as eu_top's u_dar. The abort
+# and error points by state need eu_job and stay with the top-level tests.
+tb_dar: COV_SRCS = $(COV_UNIT) $(COV_DAR)
 endif
 
 # The top-level build follows the switch and the cover points
