@@ -1364,6 +1364,7 @@ static void case_abort_err(void) {
 #include "eu_case_cm_close.c"
 #include "eu_case_dar.c"
 #include "eu_case_dar_err.c"
+#include "eu_case_dar_cov.c"
 
 typedef struct {
   const char *name;
@@ -1420,7 +1421,9 @@ static const case_entry_t cases[] = {
     {"dar_scale", case_dar_scale},         {"dar_random", case_dar_random},
     {"dar_validation", case_dar_validation}, {"dar_err_sweep", case_dar_err_sweep},
     {"dar_abort_sweep", case_dar_abort_sweep}, {"dar_reset", case_dar_reset},
-    {"dar_perf", case_dar_perf}};
+    {"dar_perf", case_dar_perf},
+    {"dar_abort_states", case_dar_abort_states}, {"dar_abort_ahead", case_dar_abort_ahead},
+    {"dar_err_states", case_dar_err_states}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

@@ -12,11 +12,11 @@ static int64_t acked_prefix(const job_t *j);
 #define DE_FLAG          0x80000000u
 #define DE_POWER         0x7FFFFFFFu
 #define DE_RATIO_ONE     (1u << 14)
-#define DE_MAX_SPANS     64
+#define DE_MAX_SPANS     128
 #define DE_NOISE         20000.0
 
 /* Error placements of dar_err_sweep */
-#define DE_PLACE_MAX     16
+#define DE_PLACE_MAX     100
 
 /* Abort sweep: every DE_SWEEP_EVERY-th cycle of the first DE_SWEEP_SPAN of
  * the SWEEP_CM window, which runs to past the completion write */

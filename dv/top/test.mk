@@ -262,3 +262,25 @@ list-dar-err-tests:
 # (limit +10%), and with SNAP_EN at C = 192 (reported)
 perf_dar: top_dar_perf
 	@grep -h 'DAR PERF' $(BUILD)/top_dar_perf/test.log
+
+# =============================================================================
+# Ambiguity resolution: aborts and read errors across eu_dar's states
+# =============================================================================
+
+# A burst of records at bin 0 of row 0, with aborts swept every other cycle
+# over the range pass, aborts spread over it at a read latency of 150, and
+# read errors on every cell of the burst's records and on the first row read. The cover points of eu_dar_stop_cov count them
+# by eu_dar state.
+TOP_DAR_COV_TESTS := dar_abort_states dar_abort_ahead dar_err_states
+DAR_COV_TESTS     := $(addprefix top_,$(TOP_DAR_COV_TESTS))
+
+.PHONY: $(DAR_COV_TESTS)
+
+TESTS += $(DAR_COV_TESTS)
+
+$(VERIF_LIB) $(VERIF_DIR)/eu_selftest: dv/model/eu_case_dar_cov.c
+$(VERIF_OBJ)/Vtb_top: dv/model/eu_case_dar_cov.c
+
+$(DAR_COV_TESTS): top_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)
