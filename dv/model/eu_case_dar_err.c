@@ -15,7 +15,7 @@ static int64_t acked_prefix(const job_t *j);
 #define DE_MAX_SPANS     128
 #define DE_NOISE         20000.0
 
-/* Error placements of dar_err_sweep */
+/* Error placements of dar_err_sweep and dar_err_states */
 #define DE_PLACE_MAX     100
 
 /* Abort sweep: every DE_SWEEP_EVERY-th cycle of the first DE_SWEEP_SPAN of

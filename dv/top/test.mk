@@ -269,8 +269,8 @@ perf_dar: top_dar_perf
 
 # A burst of records at bin 0 of row 0, with aborts swept every other cycle
 # over the range pass, aborts spread over it at a read latency of 150, and
-# read errors on every cell of the burst's records and on the first row read. The cover points of eu_dar_stop_cov count them
-# by eu_dar state.
+# read errors on every cell of the burst's records and on the first row
+# read. The cover points of eu_dar_stop_cov count them by eu_dar state.
 TOP_DAR_COV_TESTS := dar_abort_states dar_abort_ahead dar_err_states
 DAR_COV_TESTS     := $(addprefix top_,$(TOP_DAR_COV_TESTS))
 
