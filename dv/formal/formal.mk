@@ -8,7 +8,8 @@ FORMAL_PROOFS := fifo_flop:fifo:flop fifo_ram:fifo:ram arb_five:arb:five arb_fou
                  wr_ack:wr:ack wr_flush:wr:flush rd_outstanding:rd:outstanding \
                  rd_route:rd:route rd_flush:rd:flush job_once:job:prove \
                  nci_loan:nci:loan nci_banks:nci:banks ang_loan:ang:loan ang_banks:ang:banks \
-                 loan_owner:loan:owner cm_loan:cm:loan cm_queue:cm:queue cm_wr:cm:wr
+                 loan_owner:loan:owner cm_loan:cm:loan cm_queue:cm:queue cm_wr:cm:wr \
+                 dar_order:dar:order dar_issue:dar:issue dar_reach:dar:reach share_route:share:route
 
 FORMAL_NAMES   := $(foreach proof,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(proof))))
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_NAMES))
@@ -20,9 +21,9 @@ FORMAL_LIMIT ?= 1200
 export FORMAL_LIMIT
 
 # Run the proofs in parallel with make -j, then list every result line with
-# its seconds and limit, and fail on any result that is not PROVED or
-# BOUNDED. A proof past half its limit is named, so that it is seen before
-# it fails.
+# its seconds and limit, and fail on any result that is not PROVED, BOUNDED
+# or, for a cover task, COVERED. A proof past half its limit is named, so
+# that it is seen before it fails.
 formal:
 	@rm -f $(addsuffix /result,$(addprefix $(BUILD)/formal/,$(FORMAL_NAMES)))
 	@$(MAKE) --no-print-directory -k $(FORMAL_TARGETS) || true
@@ -32,7 +33,7 @@ formal:
 	  result=$(BUILD)/formal/$$name/result; \
 	  if [ ! -f $$result ]; then echo "ERROR    $$name    no result"; status=1; continue; fi; \
 	  cat $$result; \
-	  if grep -qE '^(PROVED|BOUNDED) ' $$result; then passed=$$((passed + 1)); else status=1; fi; \
+	  if grep -qE '^(PROVED|BOUNDED|COVERED) ' $$result; then passed=$$((passed + 1)); else status=1; fi; \
 	  seconds=$$(sed -n 's/.* \([0-9][0-9]*\) s of [0-9]* s$$/\1/p' $$result); \
 	  if [ -n "$$seconds" ] && [ $$((2 * seconds)) -gt $(FORMAL_LIMIT) ]; then slow="$$slow $$name"; fi; \
 	done; \

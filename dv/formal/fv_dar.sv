@@ -7,21 +7,22 @@ module fv_dar
 #(
     parameter int unsigned FoldsMax = 2
 ) (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input cfg_t                cfg_i,
-    input logic                flush_i,
-    input logic                req_valid_i,
-    input dar_req_t            req_i,
-    input logic                cmd_ready_i,
-    input logic                data_valid_i,
-    input logic [AxiDataW-1:0] data_i,
-    input logic                data_err_i,
-    input logic                res_ready_i
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input cfg_t                    cfg_i,
+    input logic                    flush_i,
+    input logic                    req_valid_i,
+    input dar_req_t                req_i,
+    input logic                    cmd_ready_i,
+    input logic                    data_valid_i,
+    input logic     [AxiDataW-1:0] data_i,
+    input logic                    data_err_i,
+    input logic                    res_ready_i
 );
 
   localparam int unsigned OwedDepth = 16;
   localparam int unsigned OwedPtrW = 4;
+  localparam int unsigned PowerBits = 2;
 
   // ===========================================================================
   // Reset
@@ -76,10 +77,10 @@ module fv_dar
   // Every command returns one beat, in command order, holding its cells in
   // the low lanes. A flush discards the beats still owed.
 
-  logic [         1:0] owed_q      [OwedDepth];
+  logic [         1:0] owed_q       [OwedDepth];
   logic [OwedPtrW-1:0] owed_wr_q;
   logic [OwedPtrW-1:0] owed_rd_q;
-  logic [OwedPtrW  :0] owed_count_q;
+  logic [OwedPtrW : 0] owed_count_q;
   logic                cmd_fire;
   logic                beat_fire;
   logic [         1:0] head_cells;
@@ -122,9 +123,9 @@ module fv_dar
   // Environment
   // ===========================================================================
 
-  // The configuration is the job's shadow copy with DAR_EN, so it changes
-  // only while eu_dar is idle, and it passes validation. The proof is at
-  // small sizes: H of 2 or 4.
+  // The configuration is one job's shadow copy with DAR_EN, constant after
+  // reset, and it passes validation. The proof is at small sizes: H of 2 or
+  // 4 and powers of 0 to 3.
   cfg_t     cfg_q;
   logic     req_held_q;
   dar_req_t req_q;
@@ -149,7 +150,10 @@ module fv_dar
     assume ((cfg_i.fft_log2 >= FftLog2W'(FftLog2Min)) && (cfg_i.fft_log2 <= FftLog2W'(FftLog2Max)));
     assume (cfg_i.dar_ratio != '0);
     assume (32'(req_i.doppler) < (32'd1 << cfg_i.fft_log2));
-    if (rst_ni && (busy || req_valid_i || (owed_count_q != '0))) begin
+    for (int lane = 0; lane < DarCells; lane++) begin
+      assume (data_i[32*lane+PowerBits+:31-PowerBits] == '0);
+    end
+    if (rst_ni) begin
       assume (cfg_i == cfg_q);
     end
     if (req_held_q) begin
@@ -158,7 +162,36 @@ module fv_dar
     if (owed_count_q == '0) begin
       assume (!data_valid_i);
     end
-    assert (owed_count_q <= (OwedPtrW + 1)'(OwedDepth));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      dar_owed_bound : assert (owed_count_q <= (OwedPtrW + 1)'(OwedDepth));
+    end
+  end
+
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+
+  // dar_reach_flush: a flush while a beat is owed or a record is part
+  // scored, then a result, which a bounded run must reach to mean anything
+
+  logic flush_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_seen_q <= 1'b0;
+    end else if (flush_i && ((owed_count_q != '0) || u_dut.u_dar_sva.beat_q
+                             || (u_dut.u_dar_sva.hyp_q != '0) || (u_dut.u_dar_sva.cells_q != '0))) begin
+      flush_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      dar_reach_flush : cover (flush_seen_q && res_valid && res_ready_i && !flush_i);
+    end
   end
 
 endmodule

@@ -7,8 +7,9 @@
 # @RTL@ in the sby file stands for the RTL folder (rtl/ unless RTL_ROOT is
 # given, as for a planted fault), @RTL_FILES@ for its sources as rtl/eu.f
 # lists them and @DV@ for dv/formal. The line printed is
-# name, engine, PROVED (unbounded) or BOUNDED with its depth, and the
-# seconds taken against the limit (FORMAL_LIMIT, 1200 s unless set).
+# name, engine, PROVED (unbounded), BOUNDED with its depth or, for a cover
+# task, COVERED with its depth, and the seconds taken against the limit
+# (FORMAL_LIMIT, 1200 s unless set).
 # Anything else, including an undecided or unparsed result, is a failure.
 
 set -u
@@ -81,16 +82,17 @@ failed=$(sed -n 's/.*summary: *failed assertion \([^ ]*\).*/\1/p' "$out/sby.log"
 case "$status:$mode" in
   PASS:prove) result=PROVED depth=unbounded ;;
   PASS:bmc) result=BOUNDED depth="depth ${depth:-?}" ;;
+  PASS:cover) result=COVERED depth="depth ${depth:-?}" ;;
   FAIL:*) result=FAILED depth="$failed" ;;
   *) result=ERROR depth="status ${status:-none}, see $out/sby.log" ;;
 esac
 if [ "$rc" -eq 124 ]; then
   result=ERROR depth="limit reached, see $out/sby.log"
 fi
-if [ "$result" = BOUNDED ] && [ "$depth" = "depth ?" ]; then
+if { [ "$result" = BOUNDED ] || [ "$result" = COVERED ]; } && [ "$depth" = "depth ?" ]; then
   result=ERROR depth="no depth in $sby_file"
 fi
 
 printf '%-8s %-14s %-16s %-22s %5d s of %d s\n' "$result" "$name" "${engine:-none}" "$depth" \
   "$seconds" "$limit" | tee "$out/result"
-[ "$result" = PROVED ] || [ "$result" = BOUNDED ]
+[ "$result" = PROVED ] || [ "$result" = BOUNDED ] || [ "$result" = COVERED ]

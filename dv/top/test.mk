@@ -21,7 +21,7 @@ TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
 # Checkers bound into the RTL units, left out of the gate-level build
 TOP_BIND_SRC     := $(addprefix dv/formal/,eu_fifo_sva.sv eu_rr_arb_sva.sv eu_rd_sva.sv eu_wr_sva.sv \
                       eu_job_sva.sv eu_nci_sva.sv eu_ang_sva.sv eu_ang_eng_sva.sv eu_cm_sva.sv \
-                      eu_loan_sva.sv)
+                      eu_loan_sva.sv eu_dar_sva.sv eu_det_share_sva.sv)
 TOP_BIND_SRC     += dv/top/eu_loan_check.sv dv/top/eu_drain_check.sv
 # The top-level tests are long runs of one build, so its evaluation code keeps
 # TOP_OPT while the code that runs once follows TB_OPT_SLOW
