@@ -118,7 +118,7 @@ only the files its fault changes. The targets are listed below.
 | test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall*, the error and abort sweep top_cm_err_sweep and the odd-row test top_cm_comb_odd among them), the Doppler-drain test top_dc_drain, tb_cm, the ambiguity-resolution tests top_dar_* (two random rings top_dar_random_1 and 2 among them) and tb_dar, with assertions, the bound formal properties, the lent-bank read-before-write checker and the pass-drain checker on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
-| formal | 22 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci, the borrowers' requests where they meet on eu_nci's loan port, the bank loans of eu_ang and eu_cm, the registered bank requests of eu_nci, the bank addressing of eu_ang's engine, and eu_cm's prefetch queue and map writer (word order and data, credits, bank meetings), each with its run time against its 1,200-s limit in the summary |
+| formal | 26 SymbiYosys tasks: proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci, the borrowers' requests where they meet on eu_nci's loan port, the bank loans of eu_ang and eu_cm, the registered bank requests of eu_nci, the bank addressing of eu_ang's engine, eu_cm's prefetch queue and map writer (word order and data, credits, bank meetings) and the routing of every beat of eu_det's shared gather client, bounded checks of eu_dar's results and record accounting, and a cover of a flush in mid-record within that bound, each with its run time against its 1,200-s limit in the summary |
 | mutants | 42 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four each in eu_ang, eu_cm and eu_dar, each killed by its test or proved equivalent, at most two waived |
 
 ## Measured results
@@ -440,7 +440,7 @@ weaknesses that a user should know of.
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. A second run needs the machine's memory alone for several hours (about 19 GB, judging by eu_nci's 19.1 GB for 75,788 cells), which went to eu_nci's detailed routing, eu_rd's layout, the gate-level build and the test suite, so it was not started. This keeps release 1.2 undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
 | Units not laid out on their current RTL | eu_ang changed for ambiguity resolution after its run in the table, and its area change is not made yet (its own row). eu_fft whole has not passed either (its own row). |
 | eu_ang area | make synth at 81eb8ab gives eu_ang 3,021.7 µm² against its budget of 3,000 µm², 74.9 µm² more than at f81f6ff, because its TDM rotation product widened from 23 to 27 bits for the unfolded bin of ambiguity resolution. It has not been brought back under the budget. |
-| Closure of ambiguity resolution | The DAR path has no cover points of its own beyond the EU_COVER points inside eu_dar and the full and empty points of its queues, and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job and eu_det passed their layouts of the RTL with ambiguity resolution, eu_ang has not been laid out again, and eu_dar's own layout passed. The specification does not yet say whether the DAR beat at 0xB0 is fetched after an error on the descriptor's first fetch run. tb_job checks that the RTL does not fetch it. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
+| Closure of ambiguity resolution | The DAR path has no cover points of its own beyond the EU_COVER points inside eu_dar and the full and empty points of its queues, and its properties are checked in `make formal` to a bound of 22 cycles only (see Formal depth). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job and eu_det passed their layouts of the RTL with ambiguity resolution, eu_ang has not been laid out again, and eu_dar's own layout passed. The specification does not yet say whether the DAR beat at 0xB0 is fetched after an error on the descriptor's first fetch run. tb_job checks that the RTL does not fetch it. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` took 35 min 15 s with eight jobs at commit 478da31, beside one layout on two threads, against the aim of about 30 minutes. It has not been timed on two cores since ambiguity resolution added its tests (68 min 24 s at 371fe7c, against the limit of 80 minutes). Its mutant step reports 19 minutes of a two-core machine. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
@@ -450,12 +450,13 @@ weaknesses that a user should know of.
 | Repeated logic | The butterfly of eu_ang (eu_ang_bfly) repeats that of eu_fft (eu_fft_bfly) apart from its multiplier function and enable, and the log-power function is written in eu_thr, eu_ang_lq and eu_cm_upd. The unit testbenches of eu_fft, eu_ang and eu_cm each model eu_rd's window client. These were found with `duplicates` and left as they are. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run, 29,181 in its run of the current RTL). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
-| Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
+| Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. dar_order and dar_issue check eu_dar for 22 cycles from reset, at H of 2 or 4 and cell powers of 0 to 3, with the hypothesis bin and the step counters of eu_dar_cmd's two shift-and-add loops cut to free values. That bound holds a flush while beats are owed followed by the result of a record taken after it (dar_reach, reached at step 21), but not eu_dar's full read-ahead of four records, and each further cycle costs minutes. k-induction of these properties does not close without invariants that tie the checker's counts to eu_dar_cmd's walk and to the beats owed, which were not written, and abc pdr did not decide them within 10 minutes. share_route is proved by k-induction. |
 | Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. tb_rd sends only single-run window commands, as eu_fft does. |
 | False-alarm count | top_false_alarm gives 116 on seed 1, and seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4 (`make stats_scale`). Every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 8 to 11 minutes (787 s in its last run, beside the test suite), so it is not in the test command. |
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. At the top level, top_ang_abort_sweep places 84 aborts over an angle job, and top_ang_abort_engine places one in each of the last 62 cycles of an engine run, with E = 2 and with E = 1, and so lands in all nine engine states. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
 | Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. nci_banks leaves the accumulation's read against its own write-back three cycles later to the simulation assertion acc_no_self_conflict, because that relies on the FFT delivering pairs in order. ang_loan and ang_banks are proved by k-induction (depth 10) with the lemmas ang_loan_idle and eng_counts, which are proved with them. abc pdr runs beside k-induction for ang_banks, because a base case of 10 cycles cannot reach the engine's first butterfly after the 256-cycle grid clear, so the planted engine faults F27 and F28 are found by pdr alone, in about 760 s each (`make formal-faults`, not in CI). cm_queue and cm_wr are proved at small sizes (rows of 1 to 9 words, 1 to 4 rows), with the lent banks modelled at one tracked word, by k-induction (depth 6) with lemmas in fv_cm.sv that read eu_cm's registers by hierarchical name. A planted fault breaks a lemma before the property it targets, so faults F36 to F42 are shown by bounded runs of the properties alone (24 and 20 cycles, `make formal-faults`). eu_det's snapshot holds keep their requests inside the loan in simulation only. |
+| Formal assumptions of the gather client and eu_dar | share_route assumes that no beat of a command taken before a flush arrives after it, because eu_job holds the flush until eu_rd is idle and eu_rd drops read data meanwhile. dar_order and dar_issue assume one job's configuration from reset and exactly one beat per command, as eu_rd gathers up to three cells into one beat. The shared gather client's checker (dv/formal/eu_det_share_sva.sv) is bound in every top-level test but not in tb_dar, which drives eu_dar alone without eu_det_share. The planted faults F45 to F49 (`make formal-faults`) show each property failing: F45 and F46 in eu_det_share by share_route_bmc, a 40-cycle run without the lemma, and F47 to F49 in eu_dar by dar_order and dar_issue, F49 being a beat that arrives in a flush and is scored after it. In one run beside other jobs, dar_order took 93 s, dar_issue 413 s, dar_reach 6 s and share_route 4 s. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
 | Mutant runs | A mutant's test stops at its first failed check or assertion, so a test that fails and would then hang counts as a kill. No mutant of the table does this. tb_cm's own checks count errors and print TEST FAILED only at the end, so a mutant caught by them (M39) runs the whole of tb_cm, about 19 s more than one caught by an RTL assertion. |
