@@ -4,7 +4,7 @@
 # Assumptions:
 #   rst_ni is low in the first cycle only.
 #   cfg_i is one job's shadow configuration with DAR_EN, constant after
-#   reset, and passes validation. The proof is at small sizes: DAR_FOLDS of
+#   reset, and passes validation. Sizes are small: DAR_FOLDS of
 #   1 or 2 (H of 2 or 4) and powers of 0 to 3 in every returned cell.
 #   A record stays valid and unchanged until taken, except that a flush may
 #   withdraw it, and its bin lies in B's line.
