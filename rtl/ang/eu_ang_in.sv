@@ -56,8 +56,9 @@ module eu_ang_in
 );
 
   localparam int unsigned TableBeatW = ChanW - 1;
-  localparam int unsigned PhaseW     = DarUnfoldW;  // v = k_s + n*D
-  localparam int unsigned PhaseProdW = PhaseW + AngFracW + 1;
+  localparam int unsigned PhaseW     = DarFoldW + 1 + FftLog2Max;  // v*2^(M-L)
+  localparam int unsigned PhaseShift = FftLog2Max + AngFracW - ThetaW;
+  localparam int unsigned PhaseProdW = PhaseShift + ThetaW;
   localparam int unsigned PreSumW    = IqW + 1;
   localparam int unsigned KW         = IqW + PreSumW;
 
@@ -338,24 +339,23 @@ module eu_ang_in
   typedef struct packed {
     cplx_t             sample;
     logic              odd;
-    logic [PhaseW-1:0] phase;  // v
+    logic [PhaseW-1:0] phase;  // v scaled to the largest D
     logic              last;
     logic              pair;
   } read_stage_t;
 
-  // Unfolded bin v = k + (n - 1)*D in the upper half and k + n*D below it,
-  // where k < D fills the bits below the shifted fold
-  logic        [PhaseW-1:0] doppler_wide;
-  logic        [DarFoldW:0] fold_offset;
-  logic        [PhaseW-1:0] fold_wide;
-  logic                     upper_half;
-  logic                     read_valid_q;
-  read_stage_t              read_q;
+  // The unfolded bin v = k + (n - 1)*D in the upper half and k + n*D below
+  // it is held as v*2^(M-L) with M = FftLog2Max. That is the fold offset
+  // placed above k shifted up to M bits, so no adder is needed and the
+  // rotation rounds at a fixed bit.
+  logic        [FftLog2Max-1:0] doppler_top;
+  logic        [    DarFoldW:0] fold_offset;
+  logic                         read_valid_q;
+  read_stage_t                  read_q;
 
-  assign doppler_wide = PhaseW'(smp_i.doppler);
-  assign upper_half   = smp_i.doppler[fft_log2_i-1'b1];
-  assign fold_offset  = {smp_i.fold[DarFoldW-1], smp_i.fold} - (DarFoldW + 1)'(upper_half);
-  assign fold_wide    = {{(PhaseW - DarFoldW - 1) {fold_offset[DarFoldW]}}, fold_offset};
+  assign doppler_top = FftLog2Max'(smp_i.doppler) << (FftLog2W'(FftLog2Max) - fft_log2_i);
+  assign fold_offset = {smp_i.fold[DarFoldW-1], smp_i.fold} -
+                       (DarFoldW + 1)'(doppler_top[FftLog2Max-1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -369,7 +369,7 @@ module eu_ang_in
     if (smp_take) begin
       read_q.sample <= smp_i.sample;
       read_q.odd    <= smp_i.chan[0];
-      read_q.phase  <= doppler_wide + (fold_wide << fft_log2_i);
+      read_q.phase  <= {fold_offset, doppler_top};
       read_q.last   <= smp_i.last;
       read_q.pair   <= fill_q;
     end
@@ -605,20 +605,19 @@ module eu_ang_in
   // Rotation phase
   // ===========================================================================
 
-  // theta = rhe(v * F, L + 3) mod 512, from the product registered with
-  // the calibration operands. Only its low nine bits are kept.
+  // theta = rhe(v * F, L + 3) mod 512 = rhe(v * 2^(M-L) * F, M + 3) mod 512,
+  // from the product registered with the calibration operands. Only the low
+  // M + 12 bits of the product are built, because no higher bit reaches
+  // theta.
 
-  logic [      ThetaW:0] phase_shifted;
-  logic [PhaseProdW-1:0] phase_below;
-  logic                  phase_sticky;
-  logic [  FftLog2W+1:0] round_shift;
+  logic [ThetaW-1:0] phase_whole;
+  logic              phase_half;
+  logic              phase_sticky;
 
-  assign round_shift   = {2'b00, fft_log2_i} + (FftLog2W + 2)'(2);
-  assign phase_shifted = (ThetaW + 1)'(op_phase_q >>> round_shift);
-  assign phase_below   = ~({PhaseProdW{1'b1}} << round_shift);
-  assign phase_sticky  = (op_phase_q & phase_below) != '0;
-  assign theta         = phase_shifted[ThetaW:1] +
-                         ThetaW'(phase_shifted[0] && (phase_sticky || phase_shifted[1]));
+  assign phase_whole  = op_phase_q[PhaseProdW-1:PhaseShift];
+  assign phase_half   = op_phase_q[PhaseShift-1];
+  assign phase_sticky = op_phase_q[PhaseShift-2:0] != '0;
+  assign theta        = phase_whole + ThetaW'(phase_half && (phase_sticky || phase_whole[0]));
 
   // ===========================================================================
   // Rotation operands
@@ -786,6 +785,8 @@ module eu_ang_in
     end
   end
 
+  `EU_ASSERT(fft_size_legal, smp_valid_i |-> 32'(fft_log2_i) inside {[FftLog2Min : FftLog2Max]})
+  `EU_ASSERT(doppler_in_line, smp_valid_i |-> (smp_i.doppler >> fft_log2_i) == '0)
   `EU_ASSERT(chan_in_order, smp_take |-> ChanCntW'(smp_i.chan) == expect_chan_q)
   `EU_ASSERT(last_on_final_chan,
              smp_take |-> smp_i.last == (ChanCntW'(smp_i.chan) == channels_i - 1'b1))
