@@ -794,9 +794,12 @@ few cycles after the last DAR beat of the record, so the first sample of a
 record is held until its result is present. Without DAR_EN, fold and the
 record bits are 0 and no cycle changes.
 
-eu_ang forms the rotation angle from v = k_s + fold·D_B, 14 bits signed, in
-place of k_s. The product with the 12-bit F_c widens, and the pipeline
-timing stays as it is.
+eu_ang forms the rotation angle from v = k_s + fold·D_B in place of k_s.
+The input path holds v scaled to the largest FFT size, v·2^(9−L), which is
+the fold offset placed above k shifted up to nine bits. No adder is needed,
+and the angle is always rounded at the same bit of the product with the
+12-bit F_c. Only the low 21 bits of that product are built, because no
+higher bit reaches the angle modulo 512. The pipeline timing stays as it is.
 
 eu_job decodes CTRL bit 27 and, in a ring of 256-byte descriptors with that
 bit set in the first beat, fetches the beat at descriptor + 0xB0 as a second

@@ -147,13 +147,13 @@ fixed seeds.
 | Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,728 against 85,406 cycles) | `make top_cm_perf` |
 | False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 150 s | `make top_cm_false_alarm` |
 | Clutter-map multiplier α_cm at W = 3, Monte Carlo (10^6 trials) against the closed form of the single-pole clutter map | within 10% | +0.81% (12.356 against 12.257) | `make stats_cm_alpha` |
-| eu_ang standard-cell area | at most 3,000 µm² | 3,021.7 µm², missed (see the known issues) | `make synth` |
+| eu_ang standard-cell area | at most 3,000 µm² | 2,944.5 µm² (1,776 flops) | `make synth` |
 | eu_cm standard-cell area | at most 1,300 µm² | 1,290.4 µm² | `make synth` |
 | eu_dar standard-cell area | at most 700 µm² | 417.1 µm² | `make synth` |
 | Growth of the block for ambiguity resolution (eu_dar and its additions to eu_det, eu_ang, eu_job and the glue), against the make synth of f81f6ff | at most 900 µm² | 702.8 µm² (38,598.8 against 37,896.0) | `make synth` |
 | Growth of the block for clutter-map CFAR (eu_cm and its additions to eu_rd, eu_job, eu_thr, eu_nci and the glue) | at most 1,800 µm² | 1,609.2 µm² (commit 26de5c5) | `make synth` |
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles, clutter maps or ambiguity resolution | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 38,598.8 µm² | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 38,474.3 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +357.5 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlists of f81f6ff and 81eb8ab) | `make gate_x` |
 | top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of f81f6ff (the RTL before ambiguity resolution), not run on that of 81eb8ab | `make gate_sim` |
@@ -189,9 +189,10 @@ at commit 478da31. top_ang_perf_fixed, top_ang_perf_wide and top_frame were
 run at f81f6ff, before ambiguity resolution. Without DAR_EN the current RTL
 gives the same cycle counts in every test compared (top_perf_d512,
 top_ang_perf, top_cm_perf, top_snapshots and others), but those three were
-not run again. make synth and make gate_x ran at 81eb8ab, whose RTL is the
-current one. The
-Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
+not run again. The eu_ang and block rows of make synth come from commit
+414a05c, whose RTL is the current one. The other make synth rows and make
+gate_x come from 81eb8ab, whose RTL differs from it only in eu_ang's input
+path. The Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
 7,631 with it, before eu_fft's outputs were registered.
 
 `make model_report` prints the multipliers of every CFAR mode found by Monte
@@ -208,8 +209,8 @@ and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area, the area of eu_cm or SRAM is above its limit or any path
 has less than 235 ps of setup slack. Hold is not checked before the clock
-tree is built. At commit 81eb8ab, whose RTL is the current one, it took 19
-minutes on the loaded 8-core machine and passed. The units are listed below
+tree is built. At commit 81eb8ab it took 19 minutes on the loaded 8-core
+machine and passed. The units are listed below
 (eu_top's glue adds 88.0 µm²).
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
@@ -233,6 +234,19 @@ Ambiguity resolution adds 702.8 µm² to the make synth of f81f6ff: eu_dar
 (417.1 µm²), 109.9 µm² to eu_det, 95.0 µm² to eu_job and 74.9 µm² to eu_ang,
 whose TDM rotation product widened from 23 to 27 bits for the unfolded bin.
 The other units moved by up to 30 µm² with their RTL unchanged.
+
+eu_ang then went over its budget of 3,000 µm² (3,021.7 µm² in the table).
+At commit 414a05c the input path holds the unfolded bin scaled to the
+largest FFT size and builds only the low 21 bits of the rotation product,
+which removes the bin adder and the variable rounding shift. make synth of
+that commit (7.5 minutes) gives eu_ang 2,944.5 µm² with 1,776 flops and
+1,013.6 ps of worst setup slack, and the block 38,474.3 µm² with 357.5 ps.
+The other units stayed within 35 µm² of the table. `make synth
+SYNTH_TOP=eu_ang` gives 2,990.5 µm² (1,782 flops) before the change and
+2,943.6 µm² (1,776 flops) after it. tb_ang, top_cm_ang and every top_ang
+and top_dar test gave the same simulation output before and after the
+change. A proof of equivalence was tried and did not close, as described
+in the known issues.
 
 In the make synth of commit 26de5c5, against the one before clutter-map CFAR
 (35,687.3 µm²), the feature adds eu_cm (1,285.5 µm²), 125.8 µm² to eu_rd, 92.1 µm² to eu_job, 32.1 µm² to
@@ -388,8 +402,8 @@ use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
 the run in the table.
 
 The RTL that each run laid out is the current RTL of the unit's folder,
-except for eu_ang, which changed for ambiguity resolution after its run
-(see the known issues). eu_rd's run of its current RTL
+except for eu_ang, which changed for ambiguity resolution and for the area
+of its rotation phase after its run (see the known issues). eu_rd's run of its current RTL
 (commit b6e840b) was stopped by the out-of-memory kill in detailed routing
 beside eu_nci's, and its detailed routing was run again from the saved
 global route on three threads. The row gives the 49 minutes to global
@@ -438,15 +452,15 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. A second run needs the machine's memory alone for several hours (about 19 GB, judging by eu_nci's 19.1 GB for 75,788 cells), which went to eu_nci's detailed routing, eu_rd's layout, the gate-level build and the test suite, so it was not started. This keeps release 1.2 undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Units not laid out on their current RTL | eu_ang changed for ambiguity resolution after its run in the table, and its area change is not made yet (its own row). eu_fft whole has not passed either (its own row). |
-| eu_ang area | make synth at 81eb8ab gives eu_ang 3,021.7 µm² against its budget of 3,000 µm², 74.9 µm² more than at f81f6ff, because its TDM rotation product widened from 23 to 27 bits for the unfolded bin of ambiguity resolution. It has not been brought back under the budget. |
+| Units not laid out on their current RTL | eu_ang changed for ambiguity resolution and again for the area of its rotation phase after its run in the table. eu_fft whole has not passed either (its own row). |
 | Closure of ambiguity resolution | The DAR path has no cover points of its own beyond the EU_COVER points inside eu_dar and the full and empty points of its queues, and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job and eu_det passed their layouts of the RTL with ambiguity resolution, eu_ang has not been laid out again, and eu_dar's own layout passed. The specification does not yet say whether the DAR beat at 0xB0 is fetched after an error on the descriptor's first fetch run. tb_job checks that the RTL does not fetch it. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` took 35 min 15 s with eight jobs at commit 478da31, beside one layout on two threads, against the aim of about 30 minutes. It has not been timed on two cores since ambiguity resolution added its tests (68 min 24 s at 371fe7c, against the limit of 80 minutes). Its mutant step reports 19 minutes of a two-core machine. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
-| Gate-level simulation of the current netlist | `make gate_sim` passed on the make synth netlist of f81f6ff, the RTL of release 1.2, and has not run on that of 81eb8ab with ambiguity resolution (make gate_x has). |
+| Equivalence of the rotation phase | The scaled rotation phase of eu_ang_in was not proved equivalent to the form before it as a whole. SymbiYosys proved, for each FFT size from 32 to 512 held for the whole trace and bins below D, that both forms keep the same control state and hold their phase registers in the scaled relation (k-induction), and that the rounded angle is the same for every bin, fold and F_c (a combinational check of the two forms' arithmetic as transcribed from the RTL). The induction that also carries the product register did not finish in 5 minutes with bitwuzla or in 400 s with abc pdr. The angle tests were compared instead. |
+| Gate-level simulation of the current netlist | `make gate_sim` passed on the make synth netlist of f81f6ff, the RTL of release 1.2, and has not run on that of 81eb8ab with ambiguity resolution (make gate_x has). Neither has run on the netlist of 414a05c, the current RTL. |
 | Repeated logic | The butterfly of eu_ang (eu_ang_bfly) repeats that of eu_fft (eu_fft_bfly) apart from its multiplier function and enable, and the log-power function is written in eu_thr, eu_ang_lq and eu_cm_upd. The unit testbenches of eu_fft, eu_ang and eu_cm each model eu_rd's window client. These were found with `duplicates` and left as they are. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run, 29,181 in its run of the current RTL). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
