@@ -1364,6 +1364,7 @@ static void case_abort_err(void) {
 #include "eu_case_dar.c"
 #include "eu_case_dar_err.c"
 #include "eu_case_bfp.c"
+#include "eu_case_dar_cov.c"
 
 typedef struct {
   const char *name;
@@ -1430,7 +1431,9 @@ static const case_entry_t cases[] = {
     {"bfp_mismatch_err", case_bfp_mismatch_err}, {"bfp_slices", case_bfp_slices},
     {"bfp_abort_sweep", case_bfp_abort_sweep}, {"bfp_err_sweep", case_bfp_err_sweep},
     {"bfp_reset", case_bfp_reset},         {"perf_bfp_aligned", case_perf_bfp_aligned},
-    {"perf_bfp_unaligned", case_perf_bfp_unaligned}};
+    {"perf_bfp_unaligned", case_perf_bfp_unaligned},
+    {"dar_abort_states", case_dar_abort_states}, {"dar_abort_ahead", case_dar_abort_ahead},
+    {"dar_err_states", case_dar_err_states}, {"dar_fetch_err", case_dar_fetch_err}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

@@ -21,7 +21,7 @@ TOP_TB_SRC       := dv/top/tb_dpi_pkg.sv dv/top/tb_axi_mem.sv dv/top/tb_top.sv
 # Checkers bound into the RTL units, left out of the gate-level build
 TOP_BIND_SRC     := $(addprefix dv/formal/,eu_fifo_sva.sv eu_rr_arb_sva.sv eu_rd_sva.sv eu_wr_sva.sv \
                       eu_job_sva.sv eu_nci_sva.sv eu_ang_sva.sv eu_ang_eng_sva.sv eu_cm_sva.sv \
-                      eu_loan_sva.sv)
+                      eu_loan_sva.sv eu_dar_sva.sv eu_det_share_sva.sv)
 TOP_BIND_SRC     += dv/top/eu_loan_check.sv dv/top/eu_drain_check.sv
 # The top-level tests are long runs of one build, so its evaluation code keeps
 # TOP_OPT while the code that runs once follows TB_OPT_SLOW
@@ -239,9 +239,10 @@ top_frame: $(VERIF_OBJ)/Vtb_top
 
 # Rules 23 to 28 at and past their limits, DAR read errors at several
 # placements with record writes outstanding and on the fetch beat at 0xB0,
+# errors on the first fetch run of DAR_EN descriptors (no read at 0xB0),
 # aborts swept over a DAR job, a reset with DAR reads in flight, and the
 # range-pass budget. make list-dar-err-tests names them.
-TOP_DAR_ERR_TESTS := dar_validation dar_err_sweep dar_abort_sweep dar_reset dar_perf
+TOP_DAR_ERR_TESTS := dar_validation dar_err_sweep dar_fetch_err dar_abort_sweep dar_reset dar_perf
 DAR_ERR_TESTS     := $(addprefix top_,$(TOP_DAR_ERR_TESTS))
 
 .PHONY: $(DAR_ERR_TESTS) list-dar-err-tests perf_dar
@@ -293,3 +294,25 @@ $(BFP_TESTS): top_%: $(VERIF_OBJ)/Vtb_top
 
 list-bfp-tests:
 	@echo $(BFP_TESTS)
+
+# =============================================================================
+# Ambiguity resolution: aborts and read errors across eu_dar's states
+# =============================================================================
+
+# A burst of records at bin 0 of row 0, with aborts swept every other cycle
+# over the range pass, aborts spread over it at a read latency of 150, and
+# read errors on every cell of the burst's records and on the first row
+# read. The cover points of eu_dar_stop_cov count them by eu_dar state.
+TOP_DAR_COV_TESTS := dar_abort_states dar_abort_ahead dar_err_states
+DAR_COV_TESTS     := $(addprefix top_,$(TOP_DAR_COV_TESTS))
+
+.PHONY: $(DAR_COV_TESTS)
+
+TESTS += $(DAR_COV_TESTS)
+
+$(VERIF_LIB) $(VERIF_DIR)/eu_selftest: dv/model/eu_case_dar_cov.c
+$(VERIF_OBJ)/Vtb_top: dv/model/eu_case_dar_cov.c
+
+$(DAR_COV_TESTS): top_%: $(VERIF_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)

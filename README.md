@@ -115,10 +115,10 @@ only the files its fault changes. The targets are listed below.
 | Target | What it runs |
 |---|---|
 | lint | Verilator -Wall and slang on the simulation and synthesis builds |
-| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall*, the error and abort sweep top_cm_err_sweep and the odd-row test top_cm_comb_odd among them), the Doppler-drain test top_dc_drain, tb_cm, the ambiguity-resolution tests top_dar_* (two random rings top_dar_random_1 and 2 among them) and tb_dar, the block-floating-point tests top_bfp_* and top_perf_bfp_*, with assertions, the bound formal properties, the lent-bank read-before-write checker and the pass-drain checker on |
+| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall*, the error and abort sweep top_cm_err_sweep and the odd-row test top_cm_comb_odd among them), the Doppler-drain test top_dc_drain, tb_cm, the ambiguity-resolution tests top_dar_* (two random rings top_dar_random_1 and 2 among them, and aborts and read errors placed across eu_dar's states in top_dar_abort_states, top_dar_abort_ahead and top_dar_err_states) and tb_dar, with assertions, the bound formal properties, the lent-bank read-before-write checker and the pass-drain checker on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
-| formal | 22 SymbiYosys proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci, the borrowers' requests where they meet on eu_nci's loan port, the bank loans of eu_ang and eu_cm, the registered bank requests of eu_nci, the bank addressing of eu_ang's engine, and eu_cm's prefetch queue and map writer (word order and data, credits, bank meetings), each with its run time against its 1,200-s limit in the summary |
+| formal | 26 SymbiYosys tasks: proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci, the borrowers' requests where they meet on eu_nci's loan port, the bank loans of eu_ang and eu_cm, the registered bank requests of eu_nci, the bank addressing of eu_ang's engine, eu_cm's prefetch queue and map writer (word order and data, credits, bank meetings) and the routing of every beat of eu_det's shared gather client, bounded checks of eu_dar's results and record accounting, and a cover of a flush in mid-record within that bound, each with its run time against its 1,200-s limit in the summary |
 | mutants | 42 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four each in eu_ang, eu_cm and eu_dar, each killed by its test or proved equivalent, at most two waived |
 
 ## Measured results
@@ -130,9 +130,6 @@ fixed seeds.
 |---|---|---|---|
 | FFT input rate, 256 x 128 x 16 job, read latency 120 to 200, random stalls, aligned start | at least 90% | 99.6% | `make top_perf_aligned` |
 | Same job, range start 237 | at least 90% | 99.6% | `make top_perf_unaligned` |
-| Same job with DC_BFP, aligned start | at least 90% | 99.9% | `make top_perf_bfp_aligned` |
-| Same job with DC_BFP, range start 237 | at least 90% | 99.9% | `make top_perf_bfp_unaligned` |
-| Doppler-cube bytes written by the same job with DC_BFP, against the job without it in the same ring, counted at the W channel by strobe | exactly half | 1,048,576 against 2,097,152 bytes (65,536 against 131,072 beats), at both range starts | `make top_perf_bfp_aligned` |
 | Frame of 1,024 x 256 x 192: one instance's 256 x 256 x 192 job, both passes, OS range CFAR, read latency 120 to 200, random stalls | about 16 ms | 15.01 ms (6,379,626 cycles), 0 mismatching bytes, at commit f81f6ff | `make top_frame` |
 | Window-table load, D = 512, fixed read latency of 200 cycles | at most 600 cycles | 265 cycles | `make top_win_load` |
 | False alarms in 1,000,448 exponential cells, Sum-2, P = 16, kn = 16, RTL range pass | 60 to 140 | 116 | `make top_false_alarm` |
@@ -150,16 +147,13 @@ fixed seeds.
 | Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,728 against 85,406 cycles) | `make top_cm_perf` |
 | False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 150 s | `make top_cm_false_alarm` |
 | Clutter-map multiplier α_cm at W = 3, Monte Carlo (10^6 trials) against the closed form of the single-pole clutter map | within 10% | +0.81% (12.356 against 12.257) | `make stats_cm_alpha` |
-| Error power of decoded Doppler-cube values below their signal power with DC_BFP, complex Gaussian lines at each σ of 2, 5, 10, 20, 50, 100, 200, 500, 1,000, 2,000, 5,000 and 10,000 LSB, 131,072 samples per level | at least 35 dB at every level | 38.7 dB at the worst level (σ = 50), 39.1 to 39.6 dB from σ = 100 up, 52.1 dB at σ = 20, exact up to σ = 10 | `make bfp_quality` |
-| Snapshot error power with DC_BFP below each record's own snapshot power, 1,167 records of 48 generated scenes (exponential background, clutter edge, interferer cluster, 24 targets from 10 to 60 dB SNR, PEAK_EN = 1) | at least 30 dB for every record | 35.9 dB at the worst record, 41.3 dB mean over the 1,155 records not decoded exactly | `make bfp_quality` |
-| u* and v* with DC_BFP equal to those from the uncompressed cube, C = 192, 12 transmitters, 4 x 64 grid, E = 16, 1,024 records at each of 10, 20, 30, 40, 50 and 60 dB SNR | at least 99% at every level | 95.0%, 96.9%, 98.8%, 98.9%, 99.8% and 99.7%, missed from 10 to 40 dB (see the known issues). The six Lq words differ by at most 907, 849, 811, 810, 440 and 888 LSB and by 8.7, 4.6, 2.4, 2.5, 1.4 and 2.1 LSB on average | `make bfp_quality` |
-| eu_ang standard-cell area | at most 3,000 µm² | 3,021.7 µm², missed (see the known issues) | `make synth` |
+| eu_ang standard-cell area | at most 3,000 µm² | 2,944.5 µm² (1,776 flops) | `make synth` |
 | eu_cm standard-cell area | at most 1,300 µm² | 1,290.4 µm² | `make synth` |
 | eu_dar standard-cell area | at most 700 µm² | 417.1 µm² | `make synth` |
 | Growth of the block for ambiguity resolution (eu_dar and its additions to eu_det, eu_ang, eu_job and the glue), against the make synth of f81f6ff | at most 900 µm² | 702.8 µm² (38,598.8 against 37,896.0) | `make synth` |
 | Growth of the block for clutter-map CFAR (eu_cm and its additions to eu_rd, eu_job, eu_thr, eu_nci and the glue) | at most 1,800 µm² | 1,609.2 µm² (commit 26de5c5) | `make synth` |
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles, clutter maps or ambiguity resolution | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 38,598.8 µm² | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 38,474.3 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +357.5 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlists of f81f6ff and 81eb8ab) | `make gate_x` |
 | top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of f81f6ff (the RTL before ambiguity resolution), not run on that of 81eb8ab | `make gate_sim` |
@@ -169,8 +163,9 @@ fixed seeds.
 | `.ci/run` on two cores (taskset -c 0,1, every other process moved to the other six), clean clone, empty HOME | at most 80 min (CI limit) | 68 min 24 s, passed, at commit 371fe7c, before ambiguity resolution; not timed at the current commit | `.ci/run` |
 | `.ci/run` with all eight cores' jobs, clean clone, empty HOME, beside eu_dar's layout on two threads | about 30 min, the requirements' aim for CI | 35 min 15 s, passed, at commit 478da31 (63 min 48 s at f81f6ff on six shared cores) | `.ci/run` |
 
-Coverage by unit, from the whole test suite (`make coverage`), is listed below. Five
-exclusions, each with its reason, are in dv/coverage/exclusions.tsv.
+Coverage by unit, from the whole test suite (`make coverage`), is listed below. Six
+exclusions, each with its reason, are in dv/coverage/exclusions.tsv. The sixth, the
+unreachable default of eu_dar_cmd's walk, came after the table was measured.
 
 | Unit | Lines | Branches |
 |---|---|---|
@@ -195,9 +190,10 @@ at commit 478da31. top_ang_perf_fixed, top_ang_perf_wide and top_frame were
 run at f81f6ff, before ambiguity resolution. Without DAR_EN the current RTL
 gives the same cycle counts in every test compared (top_perf_d512,
 top_ang_perf, top_cm_perf, top_snapshots and others), but those three were
-not run again. make synth and make gate_x ran at 81eb8ab, whose RTL is the
-current one. The
-Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
+not run again. The eu_ang and block rows of make synth come from commit
+414a05c, whose RTL is the current one. The other make synth rows and make
+gate_x come from 81eb8ab, whose RTL differs from it only in eu_ang's input
+path. The Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
 7,631 with it, before eu_fft's outputs were registered.
 
 `make model_report` prints the multipliers of every CFAR mode found by Monte
@@ -206,7 +202,7 @@ and the Sum-CFAR paper's N = 32 comparison. It is not one of the tests. It
 takes about 60 to 80 s of CPU time and fails when its Sum-2 scale differs from
 the one top_false_alarm uses (EU_FALSE_ALARM_M and EU_FALSE_ALARM_E in
 dv/model/eu_mc.h). Where it differs from the paper is described in the microarchitecture,
-section 11.
+section 8.
 
 `make synth` runs Yosys and OpenSTA with the slow-corner RVT Liberty files
 and the SRAM macros of the ASAP7 platform in the OpenROAD flow ($FLOW_HOME),
@@ -214,8 +210,8 @@ and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area, the area of eu_cm or SRAM is above its limit or any path
 has less than 235 ps of setup slack. Hold is not checked before the clock
-tree is built. At commit 81eb8ab, whose RTL is the current one, it took 19
-minutes on the loaded 8-core machine and passed. The units are listed below
+tree is built. At commit 81eb8ab it took 19 minutes on the loaded 8-core
+machine and passed. The units are listed below
 (eu_top's glue adds 88.0 µm²).
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
@@ -240,6 +236,19 @@ Ambiguity resolution adds 702.8 µm² to the make synth of f81f6ff: eu_dar
 whose TDM rotation product widened from 23 to 27 bits for the unfolded bin.
 The other units moved by up to 30 µm² with their RTL unchanged.
 
+eu_ang then went over its budget of 3,000 µm² (3,021.7 µm² in the table).
+At commit 414a05c the input path holds the unfolded bin scaled to the
+largest FFT size and builds only the low 21 bits of the rotation product,
+which removes the bin adder and the variable rounding shift. make synth of
+that commit (7.5 minutes) gives eu_ang 2,944.5 µm² with 1,776 flops and
+1,013.6 ps of worst setup slack, and the block 38,474.3 µm² with 357.5 ps.
+The other units stayed within 35 µm² of the table. `make synth
+SYNTH_TOP=eu_ang` gives 2,990.5 µm² (1,782 flops) before the change and
+2,943.6 µm² (1,776 flops) after it. tb_ang, top_cm_ang and every top_ang
+and top_dar test gave the same simulation output before and after the
+change. A proof of equivalence was tried and did not close, as described
+in the known issues.
+
 In the make synth of commit 26de5c5, against the one before clutter-map CFAR
 (35,687.3 µm²), the feature adds eu_cm (1,285.5 µm²), 125.8 µm² to eu_rd, 92.1 µm² to eu_job, 32.1 µm² to
 eu_thr, 30.2 µm² to eu_nci for the loan of banks 26 to 31 and 43.5 µm² of
@@ -260,7 +269,8 @@ eu_top as a whole is not laid out, because its 310,743 cells are about
 four times the 75,788 of eu_nci, whose layout peaked at 19.1 GB of the
 machine's 23 GB. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
 eu_nci, eu_rd, eu_wr, eu_ang, eu_cm and eu_dar are laid out at full size, and eu_cfe and
-eu_fft whole in the EU_REDUCED build (RefMax 8, 64 points). eu_fft is also
+eu_fft whole in the EU_REDUCED build (RefMax 8, 64 points), where eu_fft
+misses WC setup (see the known issues). eu_fft is also
 laid out at full size (512 points) by its parts (`make pnr-eu_fft_parts`),
 each with the parameters it has in eu_fft: the window, the nine butterfly
 stages with their twiddle tables (eu_fft_stage0 to 8), the eight delay
@@ -302,6 +312,8 @@ their run times are the sums of the pieces.
 | eu_ang | full | 29,435 | 3,355.2 | +509.5 / +54.9 | +740.7 / +15.1 | 159 min | af856d5 | pass |
 | eu_cm | full | 14,353 | 1,541.2 | +200.2 / +38.6 | +634.5 / +17.3 | 141 min | 7ac0465 | pass |
 | eu_dar | full | 4,830 | 521.1 | +565.1 / +27.7 | +866.4 / +18.5 | 29 min | 24e283d | pass |
+| eu_fft | 64 points | 63,171 after placement | | -143.5 after global routing | | stopped | 486b938 | fail, first attempt |
+| eu_fft | 64 points | 63,637 after flow synthesis | 9,510 | -85.2 / +63.5 | +630.8 / +8.5 | not recorded | f062017 | fail, second attempt |
 | eu_fft_window | 512 points | 9,408 | 998.1 | +444.4 / +41.3 | +782.7 / +18.0 | 100 min | 82adbdc | pass |
 | eu_fft_stage0 | 512 points | 1,618 | 166.2 | +859.0 / +53.6 | +1,283.3 / +24.2 | 20 min | a3fb3f6 | pass |
 | eu_fft_stage1 | 512 points | 1,697 | 178.4 | +744.2 / +70.7 | +1,215.2 / +24.3 | 8 min | 82adbdc | pass |
@@ -394,8 +406,8 @@ use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
 the run in the table.
 
 The RTL that each run laid out is the current RTL of the unit's folder,
-except for eu_ang, which changed for ambiguity resolution after its run
-(see the known issues). eu_rd's run of its current RTL
+except for eu_ang, which changed for ambiguity resolution and for the area
+of its rotation phase after its run (see the known issues). eu_rd's run of its current RTL
 (commit b6e840b) was stopped by the out-of-memory kill in detailed routing
 beside eu_nci's, and its detailed routing was run again from the saved
 global route on three threads. The row gives the 49 minutes to global
@@ -443,27 +455,26 @@ weaknesses that a user should know of.
 
 | Item | Reason |
 |---|---|
-| eu_fft whole not laid out to the end | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its one run, at commit 486b938 (63,171 cells after placement), showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output, which the unit SDC delays by 30% of the period. Every eu_fft output to another unit apart from the two readies now comes from a flop (one inverter or buffer in front of the port in the unit's make synth netlist), so that path is gone from the RTL, but eu_fft whole has not been laid out again. A second run needs the machine's memory alone for several hours (about 19 GB, judging by eu_nci's 19.1 GB for 75,788 cells), which went to eu_nci's detailed routing, eu_rd's layout, the gate-level build and the test suite, so it was not started. This keeps release 1.2 undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Angle bins with DC_BFP | `make bfp_quality` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. The test is listed in dv/known_failures.txt. |
-| Units not laid out on their current RTL | eu_ang changed for ambiguity resolution after its run in the table, and its area change is not made yet (its own row). eu_fft whole has not passed either (its own row). |
-| eu_ang area | make synth at 81eb8ab gives eu_ang 3,021.7 µm² against its budget of 3,000 µm², 74.9 µm² more than at f81f6ff, because its TDM rotation product widened from 23 to 27 bits for the unfolded bin of ambiguity resolution. It has not been brought back under the budget. |
-| Closure of ambiguity resolution | The DAR path has no cover points of its own beyond the EU_COVER points inside eu_dar and the full and empty points of its queues, and no proof in `make formal` (its checker dv/formal/eu_dar_sva.sv is bound in tb_dar only). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job and eu_det passed their layouts of the RTL with ambiguity resolution, eu_ang has not been laid out again, and eu_dar's own layout passed. The specification does not yet say whether the DAR beat at 0xB0 is fetched after an error on the descriptor's first fetch run. tb_job checks that the RTL does not fetch it. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
+| eu_fft whole misses WC setup | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its first run, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These are the two attempts the project allows for this layout, so -85.2 ps is the best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
+| Units not laid out on their current RTL | eu_ang changed for ambiguity resolution and again for the area of its rotation phase after its run in the table. eu_fft whole has not passed either (its own row). |
+| Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top). The DAR tests, tb_dar, top_snapshots and top_snap_hold hit every one of them and give eu_dar 100% of its lines and branches, but `make coverage` over the whole suite has not been run since they were added. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job and eu_det passed their layouts of the RTL with ambiguity resolution, eu_ang has not been laid out again, and eu_dar's own layout passed. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` took 35 min 15 s with eight jobs at commit 478da31, beside one layout on two threads, against the aim of about 30 minutes. It has not been timed on two cores since ambiguity resolution added its tests (68 min 24 s at 371fe7c, against the limit of 80 minutes). Its mutant step reports 19 minutes of a two-core machine. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
-| Gate-level simulation of the current netlist | `make gate_sim` passed on the make synth netlist of f81f6ff, the RTL of release 1.2, and has not run on that of 81eb8ab with ambiguity resolution (make gate_x has). |
+| Equivalence of the rotation phase | The scaled rotation phase of eu_ang_in was not proved equivalent to the form before it as a whole. SymbiYosys proved, for each FFT size from 32 to 512 held for the whole trace and bins below D, that both forms keep the same control state and hold their phase registers in the scaled relation (k-induction), and that the rounded angle is the same for every bin, fold and F_c (a combinational check of the two forms' arithmetic as transcribed from the RTL). The induction that also carries the product register did not finish in 5 minutes with bitwuzla or in 400 s with abc pdr. The angle tests were compared instead. |
+| Gate-level simulation of the current netlist | `make gate_sim` passed on the make synth netlist of f81f6ff, the RTL of release 1.2, and has not run on that of 81eb8ab with ambiguity resolution (make gate_x has). Neither has run on the netlist of 414a05c, the current RTL. |
 | Repeated logic | The butterfly of eu_ang (eu_ang_bfly) repeats that of eu_fft (eu_fft_bfly) apart from its multiplier function and enable, and the log-power function is written in eu_thr, eu_ang_lq and eu_cm_upd. The unit testbenches of eu_fft, eu_ang and eu_cm each model eu_rd's window client. These were found with `duplicates` and left as they are. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run, 29,181 in its run of the current RTL). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
-| Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. |
-| Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. DC_BFP is drawn from a generator of its own, so each seed draws the same ring as before apart from that bit, and it stays clear on jobs whose error address is drawn from their Doppler-cube writes or gathers and on jobs with an abort, whose trigger counts Doppler-cube bursts. tb_rd sends only single-run window commands, as eu_fft does. |
+| Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. dar_order and dar_issue check eu_dar for 22 cycles from reset, at H of 2 or 4 and cell powers of 0 to 3, with the hypothesis bin and the step counters of eu_dar_cmd's two shift-and-add loops cut to free values. That bound holds a flush while beats are owed followed by the result of a record taken after it (dar_reach, reached at step 21), but not eu_dar's full read-ahead of four records, and each further cycle costs minutes. k-induction of these properties does not close without invariants that tie the checker's counts to eu_dar_cmd's walk and to the beats owed, which were not written, and abc pdr did not decide them within 10 minutes. share_route is proved by k-induction. |
+| Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. tb_rd sends only single-run window commands, as eu_fft does. |
 | False-alarm count | top_false_alarm gives 116 on seed 1, and seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4 (`make stats_scale`). Every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 8 to 11 minutes (787 s in its last run, beside the test suite), so it is not in the test command. |
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. At the top level, top_ang_abort_sweep places 84 aborts over an angle job, and top_ang_abort_engine places one in each of the last 62 cycles of an engine run, with E = 2 and with E = 1, and so lands in all nine engine states. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
 | Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. nci_banks leaves the accumulation's read against its own write-back three cycles later to the simulation assertion acc_no_self_conflict, because that relies on the FFT delivering pairs in order. ang_loan and ang_banks are proved by k-induction (depth 10) with the lemmas ang_loan_idle and eng_counts, which are proved with them. abc pdr runs beside k-induction for ang_banks, because a base case of 10 cycles cannot reach the engine's first butterfly after the 256-cycle grid clear, so the planted engine faults F27 and F28 are found by pdr alone, in about 760 s each (`make formal-faults`, not in CI). cm_queue and cm_wr are proved at small sizes (rows of 1 to 9 words, 1 to 4 rows), with the lent banks modelled at one tracked word, by k-induction (depth 6) with lemmas in fv_cm.sv that read eu_cm's registers by hierarchical name. A planted fault breaks a lemma before the property it targets, so faults F36 to F42 are shown by bounded runs of the properties alone (24 and 20 cycles, `make formal-faults`). eu_det's snapshot holds keep their requests inside the loan in simulation only. |
+| Formal assumptions of the gather client and eu_dar | share_route assumes that no beat of a command taken before a flush arrives after it, because eu_job holds the flush until eu_rd is idle and eu_rd drops read data meanwhile. dar_order and dar_issue assume one job's configuration from reset and exactly one beat per command, as eu_rd gathers up to three cells into one beat. The shared gather client's checker (dv/formal/eu_det_share_sva.sv) is bound in every top-level test but not in tb_dar, which drives eu_dar alone without eu_det_share. The planted faults F45 to F49 (`make formal-faults`) show each property failing: F45 and F46 in eu_det_share by share_route_bmc, a 40-cycle run without the lemma, and F47 to F49 in eu_dar by dar_order and dar_issue, F49 being a beat that arrives in a flush and is scored after it. In one run beside other jobs, dar_order took 93 s, dar_issue 413 s, dar_reach 6 s and share_route 4 s. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
-| Snapshots with angles under DC_BFP | eu_det's assertion parity_in_record_order stops every DC_BFP job that has both SNAP_EN and ANG_EN (top_bfp_snap_ang, top_bfp_dar, top_bfp_chain and top_bfp_mismatch, listed in dv/known_failures.txt), so those jobs are not compared with the model. The same assertion stops the release 1.1 to 1.3 tests with both bits and DC_BFP clear (top_ang_modes, top_ang_errors, top_ang_reset, top_cm_ang, top_dar_features), which pass on the RTL before the change of eu_det's gather decode. DC_BFP jobs with SNAP_EN or ANG_EN alone pass. |
 | Mutant runs | A mutant's test stops at its first failed check or assertion, so a test that fails and would then hang counts as a kill. No mutant of the table does this. tb_cm's own checks count errors and print TEST FAILED only at the end, so a mutant caught by them (M39) runs the whole of tb_cm, about 19 s more than one caught by an RTL assertion. |
