@@ -1574,6 +1574,7 @@ static void test_cases(void) {
                  strcmp(name, "cm_reset") == 0 || strcmp(name, "cm_random") == 0 ||
                  strcmp(name, "cm_stall_err") == 0 || strcmp(name, "dar_err_sweep") == 0 ||
                  strcmp(name, "dar_err_states") == 0 || strcmp(name, "dar_fetch_err") == 0 ||
+                 strcmp(name, "bfp_mismatch_err") == 0 || strcmp(name, "bfp_err_sweep") == 0 ||
                  strcmp(name, "dar_random") == 0;
     if (strncmp(name, "perf_", 5) == 0 || strcmp(name, "cm_false_alarm") == 0) continue;
     CHECK(eu_case_build(name, 1) == 0, "case %s does not build", name);
