@@ -75,12 +75,20 @@ complex samples per cycle, for a 425 MHz clock on ASAP7.
   writes, with a shift-and-add product in place of a multiplier, and adds
   no SRAM. Descriptors without DAR_EN fetch, run and count cycles as in
   release 1.2.
+- Block-floating-point Doppler cube (DC_BFP, CTRL bit 28, both descriptor
+  sizes): two Doppler bins of a line share a 4-bit exponent and keep 7-bit
+  mantissas in one 32-bit word, so the cube and its write traffic are
+  halved. eu_fft encodes each half-line stream after the point where eu_nci
+  takes its pairs, so the power map, the decisions and the records do not
+  change, and eu_det decodes the gathered words of SNAP_EN and ANG_EN into
+  32-bit samples. It adds no SRAM. Jobs without DC_BFP run cycle for cycle
+  as in release 1.3.
 
 The specification is doc/interface.rst, the microarchitecture
 doc/architecture.rst and the review of the plan doc/design_review.rst.
-Software sees the block through include/eu_regs.h. VERSION reads 1.3.
+Software sees the block through include/eu_regs.h. VERSION reads 1.4.
 No release is declared yet. The known issues list what keeps releases 1.0,
-1.1, 1.2 and 1.3 open.
+1.1, 1.2, 1.3 and 1.4 open.
 
 ## Layout
 
@@ -115,7 +123,7 @@ only the files its fault changes. The targets are listed below.
 | Target | What it runs |
 |---|---|
 | lint | Verilator -Wall and slang on the simulation and synthesis builds |
-| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall*, the error and abort sweep top_cm_err_sweep and the odd-row test top_cm_comb_odd among them), the Doppler-drain test top_dc_drain, tb_cm, the ambiguity-resolution tests top_dar_* (two random rings top_dar_random_1 and 2 among them, and aborts and read errors placed across eu_dar's states in top_dar_abort_states, top_dar_abort_ahead and top_dar_err_states) and tb_dar, with assertions, the bound formal properties, the lent-bank read-before-write checker and the pass-drain checker on |
+| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall*, the error and abort sweep top_cm_err_sweep and the odd-row test top_cm_comb_odd among them), the Doppler-drain test top_dc_drain, tb_cm, the ambiguity-resolution tests top_dar_* (two random rings top_dar_random_1 and 2 among them, and aborts and read errors placed across eu_dar's states in top_dar_abort_states, top_dar_abort_ahead and top_dar_err_states) and tb_dar, the block-floating-point tests top_bfp_*, top_perf_bfp_*, tb_bfp and bfp_quality, with assertions, the bound formal properties, the lent-bank read-before-write checker and the pass-drain checker on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
 | formal | 26 SymbiYosys tasks: proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci, the borrowers' requests where they meet on eu_nci's loan port, the bank loans of eu_ang and eu_cm, the registered bank requests of eu_nci, the bank addressing of eu_ang's engine, eu_cm's prefetch queue and map writer (word order and data, credits, bank meetings) and the routing of every beat of eu_det's shared gather client, bounded checks of eu_dar's results and record accounting, and a cover of a flush in mid-record within that bound, each with its run time against its 1,200-s limit in the summary |
@@ -130,6 +138,9 @@ fixed seeds.
 |---|---|---|---|
 | FFT input rate, 256 x 128 x 16 job, read latency 120 to 200, random stalls, aligned start | at least 90% | 99.6% | `make top_perf_aligned` |
 | Same job, range start 237 | at least 90% | 99.6% | `make top_perf_unaligned` |
+| Same job with DC_BFP, aligned start | at least 90% | 99.9% | `make top_perf_bfp_aligned` |
+| Same job with DC_BFP, range start 237 | at least 90% | 99.9% | `make top_perf_bfp_unaligned` |
+| Doppler-cube bytes written by the same job with DC_BFP, against the job without it in the same ring, counted at the W channel by strobe | exactly half | 1,048,576 against 2,097,152 bytes (65,536 against 131,072 beats), at both range starts | `make top_perf_bfp_aligned` |
 | Frame of 1,024 x 256 x 192: one instance's 256 x 256 x 192 job, both passes, OS range CFAR, read latency 120 to 200, random stalls | about 16 ms | 15.01 ms (6,379,626 cycles), 0 mismatching bytes, at commit f81f6ff | `make top_frame` |
 | Window-table load, D = 512, fixed read latency of 200 cycles | at most 600 cycles | 265 cycles | `make top_win_load` |
 | False alarms in 1,000,448 exponential cells, Sum-2, P = 16, kn = 16, RTL range pass | 60 to 140 | 116 | `make top_false_alarm` |
@@ -147,14 +158,18 @@ fixed seeds.
 | Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,728 against 85,406 cycles) | `make top_cm_perf` |
 | False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 150 s | `make top_cm_false_alarm` |
 | Clutter-map multiplier α_cm at W = 3, Monte Carlo (10^6 trials) against the closed form of the single-pole clutter map | within 10% | +0.81% (12.356 against 12.257) | `make stats_cm_alpha` |
+| Error power of decoded Doppler-cube values below their signal power with DC_BFP, complex Gaussian lines at each σ of 2, 5, 10, 20, 50, 100, 200, 500, 1,000, 2,000, 5,000 and 10,000 LSB, 131,072 samples per level | at least 35 dB at every level | 38.7 dB at the worst level (σ = 50), 39.1 to 39.6 dB from σ = 100 up, 52.1 dB at σ = 20, exact up to σ = 10 | `make bfp_quality` |
+| Snapshot error power with DC_BFP below each record's own snapshot power, 1,167 records of 48 generated scenes (exponential background, clutter edge, interferer cluster, 24 targets from 10 to 60 dB SNR, PEAK_EN = 1) | at least 30 dB for every record | 35.9 dB at the worst record, 41.3 dB mean over the 1,155 records not decoded exactly | `make bfp_quality` |
+| u* and v* with DC_BFP equal to those from the uncompressed cube, C = 192, 12 transmitters, 4 x 64 grid, E = 16, 1,024 records at each of 10, 20, 30, 40, 50 and 60 dB SNR | at least 99% at every level | 95.0%, 96.9%, 98.8%, 98.9%, 99.8% and 99.7%, missed from 10 to 40 dB (see the known issues). The six Lq words differ by at most 907, 849, 811, 810, 440 and 888 LSB and by 8.7, 4.6, 2.4, 2.5, 1.4 and 2.1 LSB on average | `make bfp_quality` |
 | eu_ang standard-cell area | at most 3,000 µm² | 2,944.5 µm² (1,776 flops) | `make synth` |
 | eu_cm standard-cell area | at most 1,300 µm² | 1,290.4 µm² | `make synth` |
 | eu_dar standard-cell area | at most 700 µm² | 417.1 µm² | `make synth` |
 | Growth of the block for ambiguity resolution (eu_dar and its additions to eu_det, eu_ang, eu_job and the glue), against the make synth of f81f6ff | at most 900 µm² | 702.8 µm² (38,598.8 against 37,896.0) | `make synth` |
 | Growth of the block for clutter-map CFAR (eu_cm and its additions to eu_rd, eu_job, eu_thr, eu_nci and the glue) | at most 1,800 µm² | 1,609.2 µm² (commit 26de5c5) | `make synth` |
-| SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles, clutter maps or ambiguity resolution | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 38,474.3 µm² | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +357.5 ps | `make synth` |
+| Growth of the block for the block-floating-point Doppler cube (encoders and writer in eu_fft, decoder in eu_det, the CTRL bit), against the make synth of the RTL before it (commit 414a05c) | at most 250 µm² | 308.3 µm² (38,782.6 against 38,474.3), missed (see the known issues) | `make synth` |
+| SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles, clutter maps, ambiguity resolution or the block-floating-point cube | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 38,782.6 µm² | `make synth` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +410.6 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlists of f81f6ff and 81eb8ab) | `make gate_x` |
 | top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of f81f6ff (the RTL before ambiguity resolution), not run on that of 81eb8ab | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 4,380 of 4,393 lines, 98.9% of branches | `make coverage` |
@@ -450,12 +465,14 @@ without the bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
 
-The items below keep releases 1.0, 1.1, 1.2 and 1.3 undeclared or are
+The items below keep releases 1.0, 1.1, 1.2, 1.3 and 1.4 undeclared or are
 weaknesses that a user should know of.
 
 | Item | Reason |
 |---|---|
 | eu_fft whole misses WC setup | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its first run, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These are the two attempts the project allows for this layout, so -85.2 ps is the best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
+| Angle bins with DC_BFP | `make bfp_quality` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. The check is listed in dv/known_failures.txt. The target is the microarchitecture's (section 10.8) and is not changed, so release 1.4 stays undeclared. |
+| Area of the block-floating-point cube | make synth grows by 308.3 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,782.6 µm² with it). eu_fft grew by 178.6 µm² (two encoders and the writer's word path), eu_det by 79.4 µm² (four lane decoders) and eu_job shrank by 5.9 µm². eu_cfe grew by 52.1 µm² and eu_cm by 4.0 µm² although their RTL did not change, only the width of cfg_t, which shows the run-to-run spread of synthesis. `make synth SYNTH_TOP=eu_fft` gave +105.3 µm² for eu_fft alone. This is the first measurement of the feature, and no smaller form has been tried in the full synthesis yet. |
 | Units not laid out on their current RTL | eu_ang changed for ambiguity resolution and again for the area of its rotation phase after its run in the table. eu_fft whole has not passed either (its own row). |
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top). The DAR tests, tb_dar, top_snapshots and top_snap_hold hit every one of them and give eu_dar 100% of its lines and branches, but `make coverage` over the whole suite has not been run since they were added. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job and eu_det passed their layouts of the RTL with ambiguity resolution, eu_ang has not been laid out again, and eu_dar's own layout passed. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
@@ -469,7 +486,7 @@ weaknesses that a user should know of.
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run, 29,181 in its run of the current RTL). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. dar_order and dar_issue check eu_dar for 22 cycles from reset, at H of 2 or 4 and cell powers of 0 to 3, with the hypothesis bin and the step counters of eu_dar_cmd's two shift-and-add loops cut to free values. That bound holds a flush while beats are owed followed by the result of a record taken after it (dar_reach, reached at step 21), but not eu_dar's full read-ahead of four records, and each further cycle costs minutes. k-induction of these properties does not close without invariants that tie the checker's counts to eu_dar_cmd's walk and to the beats owed, which were not written, and abc pdr did not decide them within 10 minutes. share_route is proved by k-induction. |
-| Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. tb_rd sends only single-run window commands, as eu_fft does. |
+| Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. DC_BFP is drawn from a generator of its own, so each seed draws the same ring as before apart from that bit, and it stays clear on jobs whose error address is drawn from their Doppler-cube writes or gathers and on jobs with an abort, whose trigger counts Doppler-cube bursts. tb_rd sends only single-run window commands, as eu_fft does. |
 | False-alarm count | top_false_alarm gives 116 on seed 1, and seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4 (`make stats_scale`). Every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
 | Frame figure | `make top_frame` takes about 8 to 11 minutes (787 s in its last run, beside the test suite), so it is not in the test command. |
