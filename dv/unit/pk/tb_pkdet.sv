@@ -1484,10 +1484,31 @@ module tb_pkdet;
 
   task automatic setup_case();
     int unsigned span;
+    int unsigned pm_slot;
+    int unsigned row_pad;
+    int unsigned dc_slot;
+    int unsigned range_step;
+    int unsigned chan_step;
+    int unsigned rec_slot;
+    int unsigned snap_slot;
+    int unsigned snap_pad;
     dsize = 1 << tc.log2d;
     pm_mem.delete();
     wr_mem.delete();
     ack_ok.delete();
+
+    // Draw every random value into a variable before it goes into cfg.
+    // A field of a wide packed struct that crosses a 32-bit word boundary
+    // has its right-hand side evaluated once per word in Verilator 5.052, so
+    // a $urandom there mixes the bits of two draws (a snapshot stride of 0).
+    pm_slot             = rand_below(4096);
+    row_pad             = $urandom % 3;
+    dc_slot             = rand_below(4096);
+    range_step          = 1 + $urandom % 700;
+    chan_step           = 1 + $urandom % 5000;
+    rec_slot            = rand_below(4096);
+    snap_slot           = rand_below(4096);
+    snap_pad            = $urandom % 2;
 
     cfg                 = '0;
     cfg.pass            = PASS_RANGE;
@@ -1503,15 +1524,15 @@ module tb_pkdet;
     cfg.rec_limit       = RecLimitW'(tc.rec_limit);
     cfg.rcfar.ref_cells = RefW'(tc.p);
     cfg.rcfar.guard     = GuardW'(tc.g);
-    cfg.pm_base         = 40'h10_0000_0000 + AxiAddrW'(16 * rand_below(4096));
+    cfg.pm_base         = 40'h10_0000_0000 + AxiAddrW'(16 * pm_slot);
     span                = ((4 * (tc.range_start + tc.range_count) + 15) / 16) * 16;
-    cfg.pm_row_stride   = span + 16 * ($urandom % 3);
-    cfg.dc_base         = 40'h40_0000_0000 + AxiAddrW'(16 * rand_below(4096));
-    cfg.dc_range_stride = 16 * (1 + $urandom % 700);
-    cfg.dc_chan_stride  = 16 * (1 + $urandom % 5000);
-    cfg.rec_base        = 40'h20_0000_0000 + AxiAddrW'(16 * rand_below(4096));
-    cfg.snap_base       = 40'h30_0000_0000 + AxiAddrW'(16 * rand_below(4096));
-    cfg.snap_stride     = ((4 * tc.chan + 15) / 16) * 16 + 16 * ($urandom % 2);
+    cfg.pm_row_stride   = span + 16 * row_pad;
+    cfg.dc_base         = 40'h40_0000_0000 + AxiAddrW'(16 * dc_slot);
+    cfg.dc_range_stride = 16 * range_step;
+    cfg.dc_chan_stride  = 16 * chan_step;
+    cfg.rec_base        = 40'h20_0000_0000 + AxiAddrW'(16 * rec_slot);
+    cfg.snap_base       = 40'h30_0000_0000 + AxiAddrW'(16 * snap_slot);
+    cfg.snap_stride     = ((4 * tc.chan + 15) / 16) * 16 + 16 * snap_pad;
     cfg.ang_en          = tc.ang;
     cfg.dar_en          = tc.dar;
 
