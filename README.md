@@ -309,7 +309,7 @@ their run times are the sums of the pieces.
 | eu_thr | full | 11,507 | 1,390.9 | +688.2 / +41.8 | +837.7 / +15.2 | 101 min | b6e840b | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
 | eu_det | full | 17,868 | 2,076.4 | +131.0 / +47.4 | +565.9 / +18.3 | 32 min | f062017 | pass |
-| eu_ang | full | 29,435 | 3,355.2 | +509.5 / +54.9 | +740.7 / +15.1 | 159 min | af856d5 | pass |
+| eu_ang | full | 29,481 | 3,367.7 | +345.5 / +60.8 | +698.9 / +17.0 | 26 min | 414a05c | pass |
 | eu_cm | full | 14,353 | 1,541.2 | +200.2 / +38.6 | +634.5 / +17.3 | 141 min | 7ac0465 | pass |
 | eu_dar | full | 4,830 | 521.1 | +565.1 / +27.7 | +866.4 / +18.5 | 29 min | 24e283d | pass |
 | eu_fft | 64 points | 63,171 after placement | | -143.5 after global routing | | stopped | 486b938 | fail, first attempt |
@@ -420,11 +420,12 @@ make synth and the test suite, and peaked at 3.1, 3.5 and 4.4 GB. eu_cm's
 gives, so it is laid out at 30% (PNR_UTILIZATION_eu_cm in syn/pnr.mk). The
 first eu_cm run stopped at pin placement for that reason. rtl/eu_pkg.sv
 gained the EU_REFMAX32 branch at b6e840b, which leaves the default sizes as
-they were, so the runs before it keep their RTL. eu_ang's run at af856d5 differs from
-the current rtl/ang in one line of eu_ang_eng, the output tail held as a packed
-array, and eqy proved the two versions of eu_ang_eng equivalent. The eu_det
-and eu_ang runs at af856d5 ran side by side with 2 and 3 cores beside the test
-suite, peaking at 4.7 and 8.3 GB.
+they were, so the runs before it keep their RTL. eu_ang's run at 414a05c,
+on four threads beside the test suite and a two-core `.ci/run`, peaked at
+8.5 GB. rtl/eu_pkg.sv gained the one-bit field dc_bfp of cfg_t after the
+runs in the table, which eu_ang, eu_job and eu_det do not read apart from
+eu_det's gather address, so eu_job and eu_ang keep their RTL, and eu_det
+changed for the block-floating-point cube after its run.
 rtl/eu_pkg.sv gained the angle fields of cfg_t after the runs at 51edbfe,
 bbac941, a3fb3f6 and 82adbdc. The units laid out there have the same flop
 counts in make synth as before that change, and they were not laid out
@@ -456,8 +457,7 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole misses WC setup | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its first run, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These are the two attempts the project allows for this layout, so -85.2 ps is the best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Units not laid out on their current RTL | eu_ang changed for ambiguity resolution and again for the area of its rotation phase after its run in the table. eu_fft whole has not passed either (its own row). |
-| Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top). The DAR tests, tb_dar, top_snapshots and top_snap_hold hit every one of them and give eu_dar 100% of its lines and branches, but `make coverage` over the whole suite has not been run since they were added. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job and eu_det passed their layouts of the RTL with ambiguity resolution, eu_ang has not been laid out again, and eu_dar's own layout passed. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
+| Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top). The DAR tests, tb_dar, top_snapshots and top_snap_hold hit every one of them and give eu_dar 100% of its lines and branches, but `make coverage` over the whole suite has not been run since they were added. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` took 35 min 15 s with eight jobs at commit 478da31, beside one layout on two threads, against the aim of about 30 minutes. It has not been timed on two cores since ambiguity resolution added its tests (68 min 24 s at 371fe7c, against the limit of 80 minutes). Its mutant step reports 19 minutes of a two-core machine. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
