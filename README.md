@@ -321,7 +321,7 @@ their run times are the sums of the pieces.
 | eu_thr | full | 11,507 | 1,390.9 | +688.2 / +41.8 | +837.7 / +15.2 | 101 min | b6e840b | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
 | eu_det | full | 17,868 | 2,076.4 | +131.0 / +47.4 | +565.9 / +18.3 | 32 min | f062017 | pass |
-| eu_ang | full | 29,435 | 3,355.2 | +509.5 / +54.9 | +740.7 / +15.1 | 159 min | af856d5 | pass |
+| eu_ang | full | 29,481 | 3,367.7 | +345.5 / +60.8 | +698.9 / +17.0 | 26 min | 414a05c | pass |
 | eu_cm | full | 14,353 | 1,541.2 | +200.2 / +38.6 | +634.5 / +17.3 | 141 min | 7ac0465 | pass |
 | eu_dar | full | 4,830 | 521.1 | +565.1 / +27.7 | +866.4 / +18.5 | 29 min | 24e283d | pass |
 | eu_fft | 64 points | 63,171 after placement | | -143.5 after global routing | | stopped | 486b938 | fail, first attempt |
@@ -432,11 +432,12 @@ make synth and the test suite, and peaked at 3.1, 3.5 and 4.4 GB. eu_cm's
 gives, so it is laid out at 30% (PNR_UTILIZATION_eu_cm in syn/pnr.mk). The
 first eu_cm run stopped at pin placement for that reason. rtl/eu_pkg.sv
 gained the EU_REFMAX32 branch at b6e840b, which leaves the default sizes as
-they were, so the runs before it keep their RTL. eu_ang's run at af856d5 differs from
-the current rtl/ang in one line of eu_ang_eng, the output tail held as a packed
-array, and eqy proved the two versions of eu_ang_eng equivalent. The eu_det
-and eu_ang runs at af856d5 ran side by side with 2 and 3 cores beside the test
-suite, peaking at 4.7 and 8.3 GB.
+they were, so the runs before it keep their RTL. eu_ang's run at 414a05c,
+on four threads beside the test suite and a two-core `.ci/run`, peaked at
+8.5 GB. rtl/eu_pkg.sv gained the one-bit field dc_bfp of cfg_t after the
+runs in the table, which eu_ang, eu_job and eu_det do not read apart from
+eu_det's gather address, so eu_job and eu_ang keep their RTL, and eu_det
+changed for the block-floating-point cube after its run.
 rtl/eu_pkg.sv gained the angle fields of cfg_t after the runs at 51edbfe,
 bbac941, a3fb3f6 and 82adbdc. The units laid out there have the same flop
 counts in make synth as before that change, and they were not laid out
@@ -468,10 +469,14 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | eu_fft whole misses WC setup | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its first run, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These are the two attempts the project allows for this layout, so -85.2 ps is the best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
+<<<<<<< HEAD
 | Angle bins with DC_BFP | `make bfp_quality` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. The check is listed in dv/known_failures.txt. The target is the microarchitecture's (section 10.8) and is not changed, so release 1.4 stays undeclared. |
 | Area of the block-floating-point cube | make synth grows by 308.3 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,782.6 µm² with it). eu_fft grew by 178.6 µm² (two encoders and the writer's word path), eu_det by 79.4 µm² (four lane decoders) and eu_job shrank by 5.9 µm². eu_cfe grew by 52.1 µm² and eu_cm by 4.0 µm² although their RTL did not change, only the width of cfg_t, which shows the run-to-run spread of synthesis. `make synth SYNTH_TOP=eu_fft` gave +105.3 µm² for eu_fft alone. This is the first measurement of the feature, and no smaller form has been tried in the full synthesis yet. |
 | Units not laid out on their current RTL | eu_ang changed for ambiguity resolution and again for the area of its rotation phase after its run in the table. eu_fft whole has not passed either (its own row). |
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top). The DAR tests, tb_dar, top_snapshots and top_snap_hold hit every one of them and give eu_dar 100% of its lines and branches, but `make coverage` over the whole suite has not been run since they were added. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job and eu_det passed their layouts of the RTL with ambiguity resolution, eu_ang has not been laid out again, and eu_dar's own layout passed. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
+=======
+| Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top). The DAR tests, tb_dar, top_snapshots and top_snap_hold hit every one of them and give eu_dar 100% of its lines and branches, but `make coverage` over the whole suite has not been run since they were added. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. `.ci/run` has not been timed on two cores at this commit. Release 1.3 is not declared. |
+>>>>>>> main
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` took 35 min 15 s with eight jobs at commit 478da31, beside one layout on two threads, against the aim of about 30 minutes. It has not been timed on two cores since ambiguity resolution added its tests (68 min 24 s at 371fe7c, against the limit of 80 minutes). Its mutant step reports 19 minutes of a two-core machine. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
@@ -483,6 +488,10 @@ weaknesses that a user should know of.
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run, 29,181 in its run of the current RTL). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. dar_order and dar_issue check eu_dar for 22 cycles from reset, at H of 2 or 4 and cell powers of 0 to 3, with the hypothesis bin and the step counters of eu_dar_cmd's two shift-and-add loops cut to free values. That bound holds a flush while beats are owed followed by the result of a record taken after it (dar_reach, reached at step 21), but not eu_dar's full read-ahead of four records, and each further cycle costs minutes. k-induction of these properties does not close without invariants that tie the checker's counts to eu_dar_cmd's walk and to the beats owed, which were not written, and abc pdr did not decide them within 10 minutes. share_route is proved by k-induction. |
+| Units not laid out on their current RTL | eu_fft and eu_det changed for the block-floating-point cube after their runs in the table (eu_fft in its encoders and the Doppler-cube writer, eu_det in its gather address and decode), and neither has been laid out again. eu_fft whole also misses WC setup (its own row). |
+| tb_pkdet seed 12 | tb_pkdet runs seed 1 in the test command and passes. At seed 12 its case ang-held-2 fails the testbench's own check that record 4 waits for its angle behind snapshot 5: with the hold fault placed at snapshot 5 and four holds, records 1 to 4 can be issued before snapshot 5 is gathered, which the specification allows, so the case does not always build the scene it is meant to test. The record count is correct. It fails the same way on the RTL before the block-floating-point cube. |
+| Random fields of wide packed structs | Verilator 5.052 evaluates the right-hand side of an assignment to a packed-struct field that crosses a 32-bit word boundary once per word, so a $urandom written straight into such a field mixes the bits of two draws. tb_pkdet gave its snapshot stride the value 0 that way, which made counted snapshots overlap after an abort. tb_pkdet now draws into a variable first. tb_rd, tb_wr, tb_nci and tb_dar still write $urandom expressions into struct fields, and it has not been checked whether any of them loses a constraint that it means to keep. |
+| Snapshot stride below 4·C | Validation accepts any SNAP_STRIDE that is a multiple of 16, including 0 and values below 4·C, where the snapshots of consecutive records overlap. The specification does not say what the counted snapshots hold after an abort in that case. |
 | Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. DC_BFP is drawn from a generator of its own, so each seed draws the same ring as before apart from that bit, and it stays clear on jobs whose error address is drawn from their Doppler-cube writes or gathers and on jobs with an abort, whose trigger counts Doppler-cube bursts. tb_rd sends only single-run window commands, as eu_fft does. |
 | False-alarm count | top_false_alarm gives 116 on seed 1, and seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4 (`make stats_scale`). Every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
 | Model report against the paper | With 15 dB interference the model puts CA 8.2 dB from the best detector where the paper gives 5.6 dB, and Sum_8 at CFAR order 19 uses kn = 24, 3.8 dB from the best against the paper's 2.2 dB. Window lengths 16 and 100 are not computed. |
