@@ -205,7 +205,15 @@ at commit 478da31. top_ang_perf_fixed, top_ang_perf_wide and top_frame were
 run at f81f6ff, before ambiguity resolution. Without DAR_EN the current RTL
 gives the same cycle counts in every test compared (top_perf_d512,
 top_ang_perf, top_cm_perf, top_snapshots and others), but those three were
-not run again. The make synth rows come from the current RTL. The Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
+not run again. The make synth rows come from the current RTL. With DC_BFP clear, tb_fft and 26
+top-level tests (top_ca_small, top_go_so, top_fft_d32, top_fft_d512,
+top_partial_packed, top_unaligned_start, top_pass_select, top_snapshots,
+top_slices, top_err_records, top_abort_mid, top_reset_mid, top_overflow,
+top_snap_hold, top_abort_sweep, top_perf_aligned, top_perf_unaligned,
+top_cm_errors, top_dar_err_sweep, top_ang_formats, top_dar_features and
+others) gave the same logs, cycle counts included, on the RTL with and
+without the block-floating-point cube. The rest of the suite was not
+compared. The Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
 7,631 with it, before eu_fft's outputs were registered.
 
 `make model_report` prints the multipliers of every CFAR mode found by Monte
