@@ -170,8 +170,8 @@ fixed seeds.
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles, clutter maps, ambiguity resolution or the block-floating-point cube | `make synth` |
 | Standard-cell area per instance | at most 40,000 µm² | 38,782.6 µm² | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +410.6 ps | `make synth` |
-| make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlists of f81f6ff and 81eb8ab) | `make gate_x` |
-| top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of f81f6ff (the RTL before ambiguity resolution), not run on that of 81eb8ab | `make gate_sim` |
+| make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlist of the current RTL, and before it those of 68edd5d, 81eb8ab and f81f6ff) | `make gate_x` |
+| top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of the current RTL and on that of 68edd5d (ambiguity resolution before eu_ang's smaller rotation product) | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 4,380 of 4,393 lines, 98.9% of branches | `make coverage` |
 | Test-plan cover points | every point hit | 347 of 347, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
@@ -205,13 +205,13 @@ at commit 478da31. top_ang_perf_fixed, top_ang_perf_wide and top_frame were
 run at f81f6ff, before ambiguity resolution. Without DAR_EN the current RTL
 gives the same cycle counts in every test compared (top_perf_d512,
 top_ang_perf, top_cm_perf, top_snapshots and others), but those three were
-not run again. The make synth rows come from the current RTL. With DC_BFP clear, tb_fft and 26
+not run again. The make synth rows come from the current RTL. With DC_BFP clear, tb_fft and 21
 top-level tests (top_ca_small, top_go_so, top_fft_d32, top_fft_d512,
 top_partial_packed, top_unaligned_start, top_pass_select, top_snapshots,
 top_slices, top_err_records, top_abort_mid, top_reset_mid, top_overflow,
 top_snap_hold, top_abort_sweep, top_perf_aligned, top_perf_unaligned,
-top_cm_errors, top_dar_err_sweep, top_ang_formats, top_dar_features and
-others) gave the same logs, cycle counts included, on the RTL with and
+top_cm_errors, top_dar_err_sweep, top_ang_formats and top_dar_features)
+gave the same logs, cycle counts included, on the RTL with and
 without the block-floating-point cube. The rest of the suite was not
 compared. The Doppler CFAR stall per tile row was 7,603 cycles before clutter-map CFAR and
 7,631 with it, before eu_fft's outputs were registered.
@@ -461,12 +461,12 @@ with two-state flop models (syn/gate/asap7_flops.v), the platform's
 combinational cell models and the flops started from random state.
 syn/gate/flop_check.py first checks that every flop type of the netlist has
 a model. The build took 27 minutes on the loaded machine, with a peak of 5.9 GB.
-make gate_x passed on the make synth netlists of f81f6ff and 81eb8ab, the
-RTL before and with ambiguity resolution. make gate_sim passed on the
-netlist of f81f6ff (a build of 62 minutes beside eu_rd's layout and the
-test suite, peaking at 6.3 GB, and 42 s of simulation), and before that on
-the netlists of commits 67112a8, 27af0d9 and 263e95a. It has not run on the
-netlist of 81eb8ab. Only top_ca_small at seed 1 has run on a netlist,
+make gate_x and make gate_sim passed on the make synth netlist of the
+current RTL, with the block-floating-point cube (a gate_sim build of 22
+minutes beside the test suite, peaking at 6.1 GB), and on that of commit
+68edd5d (30 minutes, 6.1 GB). make gate_x passed before on the netlists of
+f81f6ff and 81eb8ab, and make gate_sim on those of f81f6ff, 67112a8,
+27af0d9 and 263e95a. Only top_ca_small at seed 1 has run on a netlist,
 without the bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
@@ -486,7 +486,6 @@ weaknesses that a user should know of.
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
 | Equivalence of the rotation phase | The scaled rotation phase of eu_ang_in was not proved equivalent to the form before it as a whole. SymbiYosys proved, for each FFT size from 32 to 512 held for the whole trace and bins below D, that both forms keep the same control state and hold their phase registers in the scaled relation (k-induction), and that the rounded angle is the same for every bin, fold and F_c (a combinational check of the two forms' arithmetic as transcribed from the RTL). The induction that also carries the product register did not finish in 5 minutes with bitwuzla or in 400 s with abc pdr. The angle tests were compared instead. |
-| Gate-level simulation of the current netlist | `make gate_sim` passed on the make synth netlist of f81f6ff, the RTL of release 1.2, and has not run on that of 81eb8ab with ambiguity resolution (make gate_x has). Neither has run on the netlist of 414a05c, the current RTL. |
 | Repeated logic | The butterfly of eu_ang (eu_ang_bfly) repeats that of eu_fft (eu_fft_bfly) apart from its multiplier function and enable, and the log-power function is written in eu_thr, eu_ang_lq and eu_cm_upd. The unit testbenches of eu_fft, eu_ang and eu_cm each model eu_rd's window client. These were found with `duplicates` and left as they are. |
 | Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run, 29,181 in its run of the current RTL). |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
