@@ -479,7 +479,7 @@ weaknesses that a user should know of.
 | eu_fft whole misses WC setup | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its first run, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These are the two attempts the project allows for this layout, so -85.2 ps is the best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
 | Angle bins with DC_BFP | `make bfp_quality` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. The check is listed in dv/known_failures.txt. The target is the microarchitecture's (section 10.8) and is not changed, so release 1.4 stays undeclared. |
 | Area of the block-floating-point cube | make synth grows by 308.3 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,782.6 µm² with it). eu_fft grew by 178.6 µm² (two encoders and the writer's word path), eu_det by 79.4 µm² (four lane decoders) and eu_job shrank by 5.9 µm². eu_cfe grew by 52.1 µm² and eu_cm by 4.0 µm² although their RTL did not change, only the width of cfg_t, which shows the run-to-run spread of synthesis. `make synth SYNTH_TOP=eu_fft` gave +105.3 µm² for eu_fft alone. This is the first measurement of the feature, and no smaller form has been tried in the full synthesis yet. |
-| Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test and were each shown to fail on planted faults F45 to F49 (`make formal-faults`). eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice (its own row) and the result-order proof is bounded. |
+| Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test. Each property fails on its planted faults F45 to F49 in `make formal-faults`, and the simulation copies were not run against the planted faults. eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice (its own row) and the result-order proof is bounded. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 45 min 0 s on two cores (taskset to cores 0 and 1, with a layout and other builds on the other six) at commit de25452, the RTL with ambiguity resolution and its closure tests, against the limit of 80 minutes. Its mutant step reported 1,207 CPU seconds. The block-floating-point tests came after that run, and the landing commit was timed with eight jobs only (see the test command's row). |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
