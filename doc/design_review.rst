@@ -533,10 +533,14 @@ that blocks stay inside one half-line stream at every D from 32 to 512, that
 half-lines are whole 16-byte beats split at 4 KB, that overlapping slices
 write identical words, that the power map, the decisions, the records and
 REC_COUNT do not change, and that the FFT rate and the area are reachable,
-and found no fault there. These checks are covered by tb_bfp (encode of
-every 16-bit value, decode of every 32-bit word) and by top_bfp_d32 to
-top_bfp_d512 (the Doppler cube at every D against the model). The findings
-are listed below. None of the tests of this section has run on the RTL yet.
+and found no fault there. These checks are covered by tb_bfp (every
+exponent, both rounding ties, the saturated mantissa, -32768 and 32767 and
+200,000 random blocks against the model's encoder, and the decode of every
+exponent code) and by top_bfp_d32 to top_bfp_d512 (the Doppler cube at
+every D against the model). The findings are listed below. Every test named
+in the table passes, apart from the angle figure of bfp_quality, and the
+feature's growth in make synth is above its budget. Both are listed among
+the README's known issues.
 
 .. list-table::
    :header-rows: 1
