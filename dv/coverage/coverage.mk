@@ -40,7 +40,7 @@ $(shell mkdir -p $(VERIF_DIR) && (echo $(COVERAGE) | cmp -s - $(COV_STAMP) || ec
 $(VERIF_OBJ)/Vtb_top: $(COV_STAMP) $(COV_SV) dv/coverage/coverage.vlt
 
 # Tests run by Verilator, which are the tests that leave coverage data
-COV_TESTS = $(filter-out stats_% model_selftest,$(TESTS))
+COV_TESTS = $(filter-out stats_% model_selftest bfp_quality,$(TESTS))
 
 .PHONY: coverage
 

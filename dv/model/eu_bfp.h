@@ -13,7 +13,6 @@
 #define EU_BFP_EVEN_Q_LSB 11u
 #define EU_BFP_ODD_I_LSB  18u
 #define EU_BFP_ODD_Q_LSB  25u
-#define EU_BFP_MANT_BITS  7u
 #define EU_BFP_EXPO_MAX   9u
 
 /* Word of the block (even, odd); samples hold I in 15:0 and Q in 31:16 */
