@@ -176,7 +176,8 @@ fixed seeds.
 | Test-plan cover points | every point hit | 347 of 347, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1, every other process moved to the other six), clean clone, empty HOME | at most 80 min (CI limit) | 68 min 24 s, passed, at commit 371fe7c, before ambiguity resolution; not timed at the current commit | `.ci/run` |
-| `.ci/run` with all eight cores' jobs, clean clone, empty HOME, beside eu_dar's layout on two threads | about 30 min, the requirements' aim for CI | 35 min 15 s, passed, at commit 478da31 (63 min 48 s at f81f6ff on six shared cores) | `.ci/run` |
+| `.ci/run` with all eight cores' jobs, clean clone, empty HOME, idle machine | about 30 min, the requirements' aim for CI | 22 min 56 s, passed, at commit bc03af9 (35 min 15 s at 478da31 beside a layout) | `.ci/run` |
+| `.ci/run` on two cores (taskset), clean clone, empty HOME | at most 80 min, the CI limit | 45 min 0 s, passed, at commit de25452, before the block-floating-point tests | `.ci/run` |
 
 Coverage by unit, from the whole test suite (`make coverage`), is listed below. Six
 exclusions, each with its reason, are in dv/coverage/exclusions.tsv. The sixth, the
@@ -481,7 +482,7 @@ weaknesses that a user should know of.
 | Area of the block-floating-point cube | make synth grows by 308.3 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,782.6 µm² with it). eu_fft grew by 178.6 µm² (two encoders and the writer's word path), eu_det by 79.4 µm² (four lane decoders) and eu_job shrank by 5.9 µm². eu_cfe grew by 52.1 µm² and eu_cm by 4.0 µm² although their RTL did not change, only the width of cfg_t, which shows the run-to-run spread of synthesis. `make synth SYNTH_TOP=eu_fft` gave +105.3 µm² for eu_fft alone. This is the first measurement of the feature, and no smaller form has been tried in the full synthesis yet. |
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test. Each property fails on its planted faults F45 to F49 in `make formal-faults`, and the simulation copies were not run against the planted faults. eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice (its own row) and the result-order proof is bounded. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
-| CI time | `.ci/run` on a clean clone with an empty HOME took 45 min 0 s on two cores (taskset to cores 0 and 1, with a layout and other builds on the other six) at commit de25452, the RTL with ambiguity resolution and its closure tests, against the limit of 80 minutes. Its mutant step reported 1,207 CPU seconds. The block-floating-point tests came after that run, and the landing commit was timed with eight jobs only (see the test command's row). |
+| CI time | `.ci/run` on a clean clone with an empty HOME took 45 min 0 s on two cores (taskset to cores 0 and 1, with a layout and other builds on the other six) at commit de25452, the RTL with ambiguity resolution and its closure tests, against the limit of 80 minutes. Its mutant step reported 1,207 CPU seconds. The block-floating-point tests came after that run. At commit bc03af9, with them, `.ci/run` took 22 min 56 s with eight jobs on an otherwise idle machine and passed, and it has not been timed there on two cores. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
