@@ -201,8 +201,8 @@ unreachable default of eu_dar_cmd's walk, came after the table was measured.
 | common | 100.0% | 99.1% |
 
 Every row comes from the current RTL unless it names a commit. The rows of
-the test command's targets come from the eight-core `.ci/run` in the table,
-at commit 478da31. top_ang_perf_fixed, top_ang_perf_wide and top_frame were
+the test command's targets come from the eight-core `.ci/run` at commit
+478da31, and the block-floating-point rows from runs of the current RTL. top_ang_perf_fixed, top_ang_perf_wide and top_frame were
 run at f81f6ff, before ambiguity resolution. Without DAR_EN the current RTL
 gives the same cycle counts in every test compared (top_perf_d512,
 top_ang_perf, top_cm_perf, top_snapshots and others), but those three were
