@@ -59,8 +59,8 @@ eu_wr    AXI write engine: per-client bursts, write-data FIFO, 32 outstanding
 eu_ct    Corner-turn buffer of 16 range bins by 512 chirps, single-buffered
          with address rotation
 eu_fft   Window multiply, 2-parallel radix-2 FFT of 32 to 512 points,
-         per-stage scaling, block-floating-point encoders, Doppler-cube
-         writer
+         per-stage scaling, Doppler-cube writer with block-floating-point
+         encoder
 eu_nci   Square law, tile accumulator, Doppler CFAR sweep, power-map write-out
 eu_cfe   CFAR estimator shared by both passes: window, side sums, sorted
          group-sum lists
@@ -245,25 +245,29 @@ half-lines, and beats are offered only once their command has been taken.
 The output register of the buffer RAM holds the beat being offered, and the
 last flag of its half-line is stored beside it when the word is read.
 
-With DC_BFP each half-line stream passes through its own encoder
-(eu_fft_bfp) between the output register and the writer. The encoder holds
-the even bin of a block and forms the block word in the cycle in which the
-odd bin is taken, with one exponent search and four rounders, so each
-stream yields a word every second pair at the full rate. The words take the
-place of samples in the same beat registers, four to a beat, and a
-half-line is written as D/16 beats, the upper one D bytes above the line
-address. The writer checks its room at the last pair of a beat (k mod 8 =
-7) and its buffer is half used. Without DC_BFP the encoders take no pair
-and eu_fft runs cycle for cycle as without the feature (make tb_fft and
-make top_perf_aligned give the same logs and cycle counts as before it).
+With DC_BFP one encoder in the writer serves both half-line streams. The
+even bin of each stream waits in a register, the lower block word is formed
+in the cycle in which the odd bin is taken, and the upper word in the next
+cycle, which never carries an odd bin. The upper odd bin waits meanwhile in
+the last upper lane register, which without DC_BFP holds the last upper
+sample of a beat, and the upper word of that lane goes straight to the
+write port. The words take the place of samples in the same beat
+registers, four to a beat, and a half-line is written as D/16 beats, the
+upper one D bytes above the line address. The writer checks its room at
+the last pair of a beat (k mod 8 = 7) and its buffer is half used. Without
+DC_BFP the encoder takes no pair and eu_fft runs cycle for cycle as without
+the feature (make tb_fft and make top_perf_aligned give the same logs and
+cycle counts as before it).
 
-A smaller encoder was tried and rejected. Rounding the odd bin as it
-arrives and the even bin in the next cycle halves the rounders, but the
-exponent, the odd mantissas and the input multiplexer need 18 more flops
-and 36 multiplexers, and make synth gives the same area for both forms
-(about 76 µm² per encoder alone). The two encoders and the writer changes
-add 105.3 µm² to eu_fft (make synth SYNTH_TOP=eu_fft, 8,935.1 µm² before
-and 9,040.4 µm² after).
+The first form had one encoder per stream, each holding its own even bin
+and forming its word with the odd bin. A form that rounds the odd bin as
+it arrives and the even bin in the next cycle halves the rounders of each
+encoder, but needs 18 more flops and 36 multiplexers, and gave the same
+area. The shared encoder keeps one exponent search and four rounders in
+all and adds a 64-bit input multiplexer and three flops. make synth
+SYNTH_TOP=eu_fft_dcw gives 769.4 µm² for the writer with the shared
+encoder, against 831.5 µm² for the writer and the two encoders before
+(693.7 µm² and 68.9 µm² each).
 
 Every eu_fft output to another unit is driven from a register, as listed
 below, and only the readies (in_ready_o, win_rsv_ready_o) are combinational.
@@ -875,8 +879,8 @@ section 17 of the specification, two bins to a 32-bit word, and the gathers
 of the range pass decode it. The Doppler cube is the largest buffer the
 block writes, as large as the input cube, and at two samples per cycle it
 is half of the block's write traffic. The feature halves the buffer and its
-share of the traffic. The encoders
-sit in eu_fft after the point where eu_nci takes its pairs, so the power
+share of the traffic. The encoder
+sits in eu_fft after the point where eu_nci takes its pairs, so the power
 map, the decisions and words 0 to 3 of the records do not change. The
 decoder sits in eu_det. No SRAM is added.
 
@@ -894,13 +898,13 @@ element per channel.
 
 The 2-parallel FFT delivers a line as two half-line streams, bins 0 to
 D/2 - 1 and bins D/2 to D - 1, one bin of each per cycle. Both half-lines
-start at an even bin, so every block lies in one stream. eu_fft has one
-encoder per stream between its output register and the Doppler-cube writer.
-An encoder holds bin 2j and forms the word when bin 2j + 1 arrives, so each
-stream yields one word every two cycles, fully pipelined at the FFT rate.
+start at an even bin, so every block lies in one stream. The block words
+are formed in the Doppler-cube writer by one encoder that takes the lower
+stream's block in the cycle of its odd bin and the upper stream's in the
+next, so each stream yields one word every two cycles at the FFT rate.
 The exponent is found from the magnitudes of the four values and the
 mantissas are rounded half to even and clipped at 63. The encode and decode
-are functions of eu_bfp_pkg (bfp_encode, bfp_decode), used by the encoders
+are functions of eu_bfp_pkg (bfp_encode, bfp_decode), used by the encoder
 and the decoder alike. Without DC_BFP the writer takes the bins unencoded,
 as before.
 
@@ -964,7 +968,7 @@ and VERSION reads 1.4.
 10.6 Flush and errors
 ---------------------
 
-An abort or an error flushes the encoders, the writer and the decoder with
+An abort or an error flushes the encoder, the writer and the decoder with
 the rest of the block. A Doppler-cube write error or a gather error ends the
 job with code AXI and its address, as for the uncompressed cube. A gather
 that reads outside a compressed cube, because the job's DC_BFP differs from

@@ -7,7 +7,6 @@
 module eu_fft
   import eu_pkg::*;
   import eu_fft_pkg::*;
-  import eu_bfp_pkg::*;
 (
     input  logic clk_i,
     input  logic rst_ni,
@@ -458,38 +457,6 @@ module eu_fft
   assign out_o.last  = skid_pair.last;
 
   // ===========================================================================
-  // Block-floating-point encoders
-  // ===========================================================================
-
-  logic      bfp_take;
-  logic      word_valid[2];
-  bfp_word_t word      [2];
-
-  assign bfp_take = out_fire && cfg_i.dc_bfp;
-
-  eu_fft_bfp u_bfp_lower (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .take_i      (bfp_take),
-      .odd_i       (head_k_q[0]),
-      .sample_i    (skid_pair.x0),
-      .word_valid_o(word_valid[0]),
-      .word_o      (word[0])
-  );
-
-  eu_fft_bfp u_bfp_upper (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .take_i      (bfp_take),
-      .odd_i       (head_k_q[0]),
-      .sample_i    (skid_pair.x1),
-      .word_valid_o(word_valid[1]),
-      .word_o      (word[1])
-  );
-
-  // ===========================================================================
   // Doppler-cube writer
   // ===========================================================================
 
@@ -514,9 +481,6 @@ module eu_fft
       .x1_i             (skid_pair.x1),
       .k_i              (head_k_q),
       .tag_i            (skid_pair.tag),
-      .word_valid_i     (word_valid[0]),
-      .word0_i          (word[0]),
-      .word1_i          (word[1]),
       .cmd_valid_o      (dc_cmd_valid_o),
       .cmd_ready_i      (dc_cmd_ready_i),
       .cmd_o            (dc_cmd_o),
@@ -605,7 +569,6 @@ module eu_fft
   `EU_ASSERT(no_input_while_loading, in_valid_i |-> !window_busy)
   `EU_ASSERT(win_cmd_while_loading, win_cmd_valid_q |-> window_busy)
   `EU_ASSERT(busy_exact, busy_o == busy_now)
-  `EU_ASSERT(halves_in_step, word_valid[0] == word_valid[1])
   `EU_ASSERT(size_known, in_valid_i |-> 32'(cfg_i.fft_log2) inside {[FftLog2Min : FftLog2Max]})
   `EU_ASSERT_KNOWN(out_known, out_valid_o ? out_o : '0)
 

@@ -28,11 +28,6 @@ module eu_fft_dcw
     input  logic      [HalfBinW-1:0] k_i,
     input  line_tag_t                tag_i,
 
-    // Block words of both halves, in the cycle of their odd bin
-    input logic      word_valid_i,
-    input bfp_word_t word0_i,
-    input bfp_word_t word1_i,
-
     // Doppler-cube write client
     output logic     cmd_valid_o,
     input  logic     cmd_ready_i,
@@ -205,9 +200,8 @@ module eu_fft_dcw
   // ===========================================================================
 
   // The lower beat is written in the cycle its last element arrives, the
-  // upper beat one cycle later from its assembly register, so the single write
-  // port serves both. An element is a sample, or with DC_BFP a block word that
-  // arrives with every odd bin.
+  // upper beat one cycle later, so the single write port serves both. An
+  // element is a sample, or with DC_BFP a block word of an even and an odd bin.
 
   logic                   elem_valid;
   logic [            1:0] elem_lane;
@@ -215,6 +209,7 @@ module eu_fft_dcw
   logic [      ElemW-1:0] elem1;
   logic [      ElemW-1:0] lower_q         [BeatElems-1];
   logic [      ElemW-1:0] upper_q         [  BeatElems];
+  logic                   upper_last_take;
   logic                   upper_pending_q;
   logic                   lower_write;
   logic [     CountW-1:0] count_q         [          2];
@@ -232,12 +227,6 @@ module eu_fft_dcw
     return (!beat_end || (upper_count < RegionFull)) && ((k != '0) || line_free);
   endfunction
 
-  assign elem_valid  = dc_bfp_i ? word_valid_i : take_i;
-  assign elem_lane   = dc_bfp_i ? k_i[2:1] : k_i[1:0];
-  assign elem0       = dc_bfp_i ? word0_i : x0_i;
-  assign elem1       = dc_bfp_i ? word1_i : x1_i;
-  assign lower_write = elem_valid && (elem_lane == LastLane);
-
   // Room is decided a cycle ahead for the next pair, so room_o is a flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,17 +238,74 @@ module eu_fft_dcw
 
   assign room_o = room_q;
 
+  // ===========================================================================
+  // Block words
+  // ===========================================================================
+
+  // One encoder serves both halves. The lower word is formed with its odd bin
+  // and the upper word in the cycle after, which never holds an odd bin. The
+  // upper odd bin waits in the last upper lane, whose own word goes straight
+  // to the write port.
+
+  cplx_t           even_q       [2];
+  logic            upper_word_q;
+  logic      [1:0] upper_lane_q;
+  cplx_t           pair_even;
+  cplx_t           pair_odd;
+  bfp_word_t       word;
+  logic            lower_word;
+
+  assign lower_word = take_i && dc_bfp_i && k_i[0];
+  assign pair_even  = upper_word_q ? even_q[1] : even_q[0];
+  assign pair_odd   = upper_word_q ? cplx_t'(upper_q[LastLane]) : x0_i;
+  assign word       = bfp_encode(pair_even, pair_odd);
+
   always_ff @(posedge clk_i) begin
-    if (elem_valid) begin
-      upper_q[elem_lane] <= elem1;
-      if (elem_lane != LastLane) begin
-        lower_q[elem_lane] <= elem0;
+    if (take_i && !k_i[0]) begin
+      even_q[0] <= x0_i;
+      even_q[1] <= x1_i;
+    end
+    if (lower_word) begin
+      upper_lane_q <= k_i[2:1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upper_word_q <= 1'b0;
+    end else begin
+      upper_word_q <= lower_word && !flush_i;
+    end
+  end
+
+  // ===========================================================================
+  // Lane registers
+  // ===========================================================================
+
+  assign elem_valid      = dc_bfp_i ? lower_word : take_i;
+  assign elem_lane       = dc_bfp_i ? k_i[2:1] : k_i[1:0];
+  assign elem0           = dc_bfp_i ? word : x0_i;
+  assign elem1           = dc_bfp_i ? word : x1_i;
+  assign lower_write     = elem_valid && (elem_lane == LastLane);
+  assign upper_last_take = take_i && (dc_bfp_i ? k_i[0] : (k_i[1:0] == LastLane));
+
+  always_ff @(posedge clk_i) begin
+    if (elem_valid && (elem_lane != LastLane)) begin
+      lower_q[elem_lane] <= elem0;
+    end
+    for (int lane = 0; lane < BeatElems - 1; lane++) begin
+      if (dc_bfp_i ? (upper_word_q && upper_lane_q == 2'(lane))
+                   : (take_i && k_i[1:0] == 2'(lane))) begin
+        upper_q[lane] <= elem1;
       end
+    end
+    if (upper_last_take) begin
+      upper_q[LastLane] <= x1_i;
     end
   end
 
   assign write_data = lower_write ? {elem0, lower_q[2], lower_q[1], lower_q[0]}
-                                  : {upper_q[3], upper_q[2], upper_q[1], upper_q[0]};
+                                  : {dc_bfp_i ? word : upper_q[3], upper_q[2], upper_q[1], upper_q[0]};
   assign write_addr = lower_write ? {1'b0, write_ptr_q[0]} : {1'b1, write_ptr_q[1]};
 
   // ===========================================================================
@@ -468,8 +514,10 @@ module eu_fft_dcw
   `EU_ASSERT(ack_expected, ack_valid_i && !flush_i |-> outstanding_q != '0)
   `EU_ASSERT(outstanding_bounded, outstanding_q != '1)
   `EU_ASSERT(busy_next_exact, $past(rst_ni) |-> busy_o == $past(busy_next_o))
-  `EU_ASSERT(word_with_odd_bin, dc_bfp_i |-> word_valid_i == (take_i && k_i[0]))
-  `EU_ASSERT(no_word_without_bfp, !dc_bfp_i |-> !word_valid_i)
+  `EU_ASSERT(upper_word_alone, upper_word_q |-> !lower_word)
+  `EU_ASSERT(upper_word_with_write, upper_pending_q && dc_bfp_i |-> upper_word_q)
+  `EU_ASSERT(expo_in_range, (lower_word || upper_word_q) |-> word.expo <= BfpExpW'(BfpExpMax))
+  `EU_ASSERT_KNOWN(word_known, (lower_word || upper_word_q) ? word : '0)
   `EU_ASSERT(region_size_known, take_i |-> 32'(fft_log2_i) inside {[FftLog2Min : FftLog2Max]})
 
 endmodule
