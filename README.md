@@ -166,10 +166,10 @@ fixed seeds.
 | eu_dar standard-cell area | at most 700 µm² | 417.1 µm² | `make synth` |
 | Growth of the block for ambiguity resolution (eu_dar and its additions to eu_det, eu_ang, eu_job and the glue), against the make synth of f81f6ff | at most 900 µm² | 702.8 µm² (38,598.8 against 37,896.0) | `make synth` |
 | Growth of the block for clutter-map CFAR (eu_cm and its additions to eu_rd, eu_job, eu_thr, eu_nci and the glue) | at most 1,800 µm² | 1,609.2 µm² (commit 26de5c5) | `make synth` |
-| Growth of the block for the block-floating-point Doppler cube (encoders and writer in eu_fft, decoder in eu_det, the CTRL bit), against the make synth of the RTL before it (commit 414a05c) | at most 250 µm² | 308.3 µm² (38,782.6 against 38,474.3), missed (see the known issues) | `make synth` |
+| Growth of the block for the block-floating-point Doppler cube (encoder and writer in eu_fft, decoder in eu_det, the CTRL bit), against the make synth of the RTL before it (commit 414a05c) | at most 250 µm² | 295.7 µm² (38,770.0 against 38,474.3), missed (see the known issues) | `make synth` |
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles, clutter maps, ambiguity resolution or the block-floating-point cube | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 38,782.6 µm² | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +410.6 ps | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 38,770.0 µm² | `make synth` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +344.5 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlist of the current RTL, and before it those of 68edd5d, 81eb8ab and f81f6ff) | `make gate_x` |
 | top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of the current RTL and on that of 68edd5d (ambiguity resolution before eu_ang's smaller rotation product) | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 4,380 of 4,393 lines, 98.9% of branches | `make coverage` |
@@ -237,20 +237,20 @@ passed in about 10 minutes beside the test suite. The units are listed below
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
 |---|---|---|---|
-| eu_cfe | 10,272.1 | 8,667 | 410.6 |
-| eu_fft | 9,051.6 | 4,966 | 979.4 |
+| eu_cfe | 10,195.8 | 8,667 | 344.5 |
+| eu_fft | 9,101.9 | 4,969 | 988.5 |
 | eu_nci | 3,198.2 | 1,945 | 794.6 |
-| eu_ang | 2,944.5 | 1,776 | 856.1 |
+| eu_ang | 2,944.5 | 1,776 | 994.8 |
 | eu_ct | 2,383.6 | 2,341 | 809.3 |
-| eu_rd | 2,154.5 | 2,858 | 1,045.5 |
-| eu_det | 1,783.0 | 2,352 | 882.4 |
-| eu_wr | 1,504.7 | 2,129 | 1,026.1 |
-| eu_pk | 1,361.2 | 1,207 | 1,307.0 |
-| eu_thr | 1,335.1 | 1,248 | 1,174.4 |
-| eu_cm | 1,280.3 | 1,132 | 654.9 |
-| eu_job | 1,008.7 | 1,458 | 893.8 |
-| eu_dar | 417.1 | 340 | 1,124.5 |
-| Total | 38,782.6 | 32,420 | 410.6 |
+| eu_rd | 2,154.5 | 2,858 | 1,000.1 |
+| eu_det | 1,786.0 | 2,352 | 864.7 |
+| eu_wr | 1,504.7 | 2,129 | 1,007.0 |
+| eu_pk | 1,361.2 | 1,207 | 1,293.6 |
+| eu_thr | 1,335.1 | 1,248 | 1,217.5 |
+| eu_cm | 1,288.4 | 1,132 | 701.0 |
+| eu_job | 1,011.7 | 1,458 | 949.9 |
+| eu_dar | 416.4 | 340 | 1,097.3 |
+| Total | 38,770.0 | 32,423 | 344.5 |
 
 Ambiguity resolution adds 702.8 µm² to the make synth of f81f6ff: eu_dar
 (417.1 µm²), 109.9 µm² to eu_det, 95.0 µm² to eu_job and 74.9 µm² to eu_ang,
@@ -479,7 +479,7 @@ weaknesses that a user should know of.
 |---|---|
 | eu_fft whole misses WC setup | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. Its first run, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These are the two attempts the project allows for this layout, so -85.2 ps is the best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
 | Angle bins with DC_BFP | `make bfp_quality` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. The check is listed in dv/known_failures.txt. The target is the microarchitecture's (section 10.8) and is not changed, so release 1.4 stays undeclared. |
-| Area of the block-floating-point cube | make synth grows by 308.3 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,782.6 µm² with it). eu_fft grew by 178.6 µm² (two encoders and the writer's word path), eu_det by 79.4 µm² (four lane decoders) and eu_job shrank by 5.9 µm². eu_cfe grew by 52.1 µm² and eu_cm by 4.0 µm² although their RTL did not change, only the width of cfg_t, which shows the run-to-run spread of synthesis. `make synth SYNTH_TOP=eu_fft` gave +105.3 µm² for eu_fft alone. This is the first measurement of the feature, and no smaller form has been tried in the full synthesis yet. |
+| Area of the block-floating-point cube | make synth grows by 295.7 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,770.0 µm² with it). The first form, with one encoder per half-line stream, grew by 308.3 µm² (38,782.6 µm²). The current form shares one encoder between the two streams inside the Doppler-cube writer, which takes one exponent search and four rounders out and adds a 64-bit input multiplexer and three flops. `make synth SYNTH_TOP=eu_fft_dcw` gives 769.4 µm² for the writer with it, against 693.7 µm² for the writer and 68.9 µm² for each encoder before. In the make synth of the whole block eu_fft nonetheless came out 50.3 µm² larger than with two encoders (9,101.9 against 9,051.6 µm²), and `make synth SYNTH_TOP=eu_fft` gave 9,122.0 against 9,066.9 µm², while eu_cfe, whose RTL did not change, moved by -76.3 µm². The spread of synthesis between runs is as large as the saving, so the growth is measured only as the difference of the two make synth totals. eu_det's four lane decoders (83.0 µm² in `make synth SYNTH_TOP=eu_det_bfp`) were left as they are, because each beat of the snapshot buffer can be written out in one cycle. These are the two attempts the project allows, so 295.7 µm² stands as the best figure. |
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test. Each property fails on its planted faults F45 to F49 in `make formal-faults`, and the simulation copies were not run against the planted faults. eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice (its own row) and the result-order proof is bounded. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 45 min 0 s on two cores (taskset to cores 0 and 1, with a layout and other builds on the other six) at commit de25452, the RTL with ambiguity resolution and its closure tests, against the limit of 80 minutes. Its mutant step reported 1,207 CPU seconds. The block-floating-point tests came after that run. At commit bc03af9, with them, `.ci/run` took 22 min 56 s with eight jobs on an otherwise idle machine and passed, and it has not been timed there on two cores. |
