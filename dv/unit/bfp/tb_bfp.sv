@@ -58,6 +58,10 @@ module tb_bfp;
   int unsigned     decoded    [    Codes] [2];
   int unsigned     errors;
   longint unsigned state;
+  int unsigned     block_even [        $];
+  int unsigned     block_odd  [        $];
+  int unsigned     block_words[        $];
+  int unsigned     replayed;
 
   // Fixed xorshift generator, so the stimulus does not depend on the simulator seed
   function automatic int unsigned next_random();
@@ -97,6 +101,7 @@ module tb_bfp;
   // ===========================================================================
 
   function automatic void check_decode(input group_e group, input int unsigned word);
+    block_words.push_back(word);
     for (int unsigned odd = 0; odd < 2; odd++) begin
       cplx_t       got = bfp_decode(bfp_word_t'(word), odd[0]);
       int unsigned want = eu_bfp_decode(word, odd);
@@ -111,6 +116,8 @@ module tb_bfp;
                                       input int unsigned odd);
     bfp_word_t   got = bfp_encode(cplx_t'(even), cplx_t'(odd));
     int unsigned want = eu_bfp_encode(even, odd);
+    block_even.push_back(even);
+    block_odd.push_back(odd);
     cases[group]++;
     expo_blocks[want[3:0]]++;
     if (got !== want)
@@ -233,6 +240,39 @@ module tb_bfp;
   endtask
 
   // ===========================================================================
+  // Bound properties
+  // ===========================================================================
+
+  // The checker of make formal, clocked here so that its concurrent form runs
+  logic      clk;
+  cplx_t     check_even;
+  cplx_t     check_odd;
+  bfp_word_t check_word;
+
+  eu_bfp_sva u_check (
+      .clk_i (clk),
+      .even_i(check_even),
+      .odd_i (check_odd),
+      .word_i(check_word)
+  );
+
+  // Every block and every decoded word above goes through the checker once
+  task automatic run_checker();
+    int unsigned cycles = block_even.size() > block_words.size() ?
+        block_even.size() : block_words.size();
+    clk      = 1'b0;
+    replayed = 0;
+    for (int unsigned n = 0; n < cycles; n++) begin
+      check_even = cplx_t'(block_even[n%block_even.size()]);
+      check_odd  = cplx_t'(block_odd[n%block_odd.size()]);
+      check_word = bfp_word_t'(block_words[n%block_words.size()]);
+      #1 clk = 1'b1;
+      #1 clk = 1'b0;
+      replayed++;
+    end
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -249,6 +289,7 @@ module tb_bfp;
     run_zero();
     run_random();
     run_decode();
+    run_checker();
 
     $display("%-26s %10s %10s", "Group", "Cases", "Mismatches");
     for (int g = 0; g < Groups; g++) begin
@@ -275,6 +316,9 @@ module tb_bfp;
         expo_blocks[15] != 0)
       thin++;
     if (cases[GroupRandom] < 100000) thin++;
+    if (replayed < block_even.size() || replayed < block_words.size()) thin++;
+    $display("Checker cycles: %0d (%0d blocks, %0d words)", replayed, block_even.size(),
+             block_words.size());
     if (thin != 0) $display("ERROR: %0d stimulus classes missed", thin);
 
     if (errors == 0 && thin == 0) $display("TEST PASSED");

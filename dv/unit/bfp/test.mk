@@ -15,7 +15,7 @@ TESTS += tb_bfp
 # Verilator's own make does not see the library, so the binary is removed to
 # have it linked again
 tb_bfp: TB_TOP  = tb_bfp
-tb_bfp: TB_SRCS = $(PKG_RTL) dv/unit/bfp/tb_bfp.sv $(abspath $(BFP_LIB))
+tb_bfp: TB_SRCS = $(PKG_RTL) dv/formal/eu_bfp_sva.sv dv/unit/bfp/tb_bfp.sv $(abspath $(BFP_LIB))
 tb_bfp: $(BFP_LIB)
 	@rm -f $(BUILD)/$@/obj/sim
 	@$(VERILATOR_TEST)
