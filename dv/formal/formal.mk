@@ -1,5 +1,5 @@
 # =============================================================================
-# formal.mk : SymbiYosys proofs of the FIFO, arbiter and engines
+# formal.mk : SymbiYosys proofs of the units and the block word
 # =============================================================================
 
 # Each proof is a task of one sby file, named <proof>:<file>:<task>
@@ -9,7 +9,8 @@ FORMAL_PROOFS := fifo_flop:fifo:flop fifo_ram:fifo:ram arb_five:arb:five arb_fou
                  rd_route:rd:route rd_flush:rd:flush job_once:job:prove \
                  nci_loan:nci:loan nci_banks:nci:banks ang_loan:ang:loan ang_banks:ang:banks \
                  loan_owner:loan:owner cm_loan:cm:loan cm_queue:cm:queue cm_wr:cm:wr \
-                 dar_order:dar:order dar_issue:dar:issue dar_reach:dar:reach share_route:share:route
+                 dar_order:dar:order dar_issue:dar:issue dar_reach:dar:reach share_route:share:route \
+                 bfp_expo:bfp:expo bfp_round:bfp:round bfp_exact:bfp:exact bfp_decode:bfp:decode
 
 FORMAL_NAMES   := $(foreach proof,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(proof))))
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_NAMES))
@@ -46,6 +47,7 @@ $(FORMAL_TARGETS): formal-%:
 	set -- $$(echo $$proof | tr ':' ' '); \
 	dv/formal/prove.sh $$1 dv/formal/$$2.sby $$3
 
-# Planted faults, one per property, each on a copy of the RTL (not in CI)
+# Planted faults, one per property, each on a copy of the RTL (not in CI).
+# FAULTS="F50 F51" runs those rows alone.
 formal-faults:
-	@dv/formal/plant.sh
+	@dv/formal/plant.sh $(FAULTS)
