@@ -1002,6 +1002,41 @@ decode_before_split     Every consumed beat equals bfp_decode of the raw
 eu_det_bfp also checks that the data pass unchanged without DC_BFP, and
 holds the cover points decoded_even and decoded_odd.
 
+The encode and the decode are proved in make formal for every block of four
+16-bit values and every 32-bit word. The checker (eu_bfp_sva) calls
+bfp_encode and bfp_decode as eu_fft_bfp and eu_det_bfp do, and compares them
+with a reference of its own, written from the range test, the rounding rule
+and the decode of the specification. Its properties are listed below, with
+e the exponent that bfp_encode writes and v each of the four input values.
+
+================  ============================================================
+Assertion         Property
+================  ============================================================
+bfp_expo_fits     e is 0 to 9, and every v satisfies
+                  -64·2^e ≤ v ≤ 64·2^e - 1
+bfp_expo_least    For e > 0, at least one v lies outside the range of e - 1
+bfp_round_error   Every decoded value is within 2^(e-1) of its v, or its
+                  mantissa is 63 and it is within 2^e - 1 of v
+bfp_round_even    Every mantissa equals min(rhe(v, e), 63), with rhe formed
+                  from q = floor(v / 2^e) and rem = v - q·2^e as section 9 of
+                  the specification defines it
+bfp_exact         When every v lies from -64 to 63, both decoded samples
+                  equal the input samples
+bfp_decode_value  For every word and both bins, each part of the decoded
+                  sample equals the sign-extended mantissa times
+                  2^min(code, 9)
+================  ============================================================
+
+The checker has no state, so each proof is decided in one step with every
+input free. Undefined constants are turned into free values before the
+proof, so a decode that leaves a bit undefined fails bfp_decode_value.
+bfp_round_even implies bfp_round_error, and both are kept because the error
+bound is the figure that section 17.3 of the specification states. The same
+properties run as concurrent assertions in tb_bfp, on every block and word
+that it checks against the model. The proofs cover the package functions,
+not the even-bin register of eu_fft_bfp or the lane wiring of eu_det_bfp,
+which tb_fft and the top_bfp tests check against the model.
+
 10.8 Budgets
 ------------
 

@@ -536,8 +536,11 @@ REC_COUNT do not change, and that the FFT rate and the area are reachable,
 and found no fault there. These checks are covered by tb_bfp (every
 exponent, both rounding ties, the saturated mantissa, -32768 and 32767 and
 200,000 random blocks against the model's encoder, and the decode of every
-exponent code) and by top_bfp_d32 to top_bfp_d512 (the Doppler cube at
-every D against the model). The findings are listed below. Every test named
+exponent code), by top_bfp_d32 to top_bfp_d512 (the Doppler cube at every D
+against the model) and by the proofs bfp_expo, bfp_round, bfp_exact and
+bfp_decode of make formal (the exponent, the rounding and its error, the
+round trip of 7-bit values and the decode of every 32-bit word, for every
+input). The findings are listed below. Every test named
 in the table passes, apart from the angle figure of bfp_quality, and the
 feature's growth in make synth is above its budget. Both are listed among
 the README's known issues.
