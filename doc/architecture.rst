@@ -1004,7 +1004,7 @@ holds the cover points decoded_even and decoded_odd.
 
 The encode and the decode are proved in make formal for every block of four
 16-bit values and every 32-bit word. The checker (eu_bfp_sva) calls
-bfp_encode and bfp_decode as eu_fft_bfp and eu_det_bfp do, and compares them
+bfp_encode and bfp_decode as the Doppler-cube writer and eu_det_bfp do, and compares them
 with a reference of its own, written from the range test, the rounding rule
 and the decode of the specification. Its properties are listed below, with
 e the exponent that bfp_encode writes and v each of the four input values.
@@ -1034,7 +1034,7 @@ bfp_round_even implies bfp_round_error, and both are kept because the error
 bound is the figure that section 17.3 of the specification states. The same
 properties run as concurrent assertions in tb_bfp, on every block and word
 that it checks against the model. The proofs cover the package functions,
-not the even-bin register of eu_fft_bfp or the lane wiring of eu_det_bfp,
+not the even-bin registers of the Doppler-cube writer or the lane wiring of eu_det_bfp,
 which tb_fft and the top_bfp tests check against the model.
 
 10.8 Budgets

@@ -503,6 +503,6 @@ weaknesses that a user should know of.
 | Aborts in eu_ang's states | Every state of eu_ang's table load and engine is flushed by tb_ang, which steers a flush into each state in turn. At the top level, top_ang_abort_sweep places 84 aborts over an angle job, and top_ang_abort_engine places one in each of the last 62 cycles of an engine run, with E = 2 and with E = 1, and so lands in all nine engine states. top_ang_latency (reads of 8 to 40 cycles) would catch a scatter before the grid clear only through the bit-exact comparison. |
 | Formal assumptions of the loan proofs | nci_loan assumes that a loan starts only while eu_nci is idle and that no Doppler pass or decision reaches it during the loan, and ang_loan that elements and table beats arrive only during the loan, as eu_job sequences them. eu_ang's input path and its busy output each keep requests inside the loan, so a fault in only one of them is masked in the proof. nci_banks leaves the accumulation's read against its own write-back three cycles later to the simulation assertion acc_no_self_conflict, because that relies on the FFT delivering pairs in order. ang_loan and ang_banks are proved by k-induction (depth 10) with the lemmas ang_loan_idle and eng_counts, which are proved with them. abc pdr runs beside k-induction for ang_banks, because a base case of 10 cycles cannot reach the engine's first butterfly after the 256-cycle grid clear, so the planted engine faults F27 and F28 are found by pdr alone, in about 760 s each (`make formal-faults`, not in CI). cm_queue and cm_wr are proved at small sizes (rows of 1 to 9 words, 1 to 4 rows), with the lent banks modelled at one tracked word, by k-induction (depth 6) with lemmas in fv_cm.sv that read eu_cm's registers by hierarchical name. A planted fault breaks a lemma before the property it targets, so faults F36 to F42 are shown by bounded runs of the properties alone (24 and 20 cycles, `make formal-faults`). eu_det's snapshot holds keep their requests inside the loan in simulation only. |
 | Formal assumptions of the gather client and eu_dar | share_route assumes that no beat of a command taken before a flush arrives after it, because eu_job holds the flush until eu_rd is idle and eu_rd drops read data meanwhile. dar_order and dar_issue assume one job's configuration from reset and exactly one beat per command, as eu_rd gathers up to three cells into one beat. The shared gather client's checker (dv/formal/eu_det_share_sva.sv) is bound in every top-level test but not in tb_dar, which drives eu_dar alone without eu_det_share. The planted faults F45 to F49 (`make formal-faults`) show each property failing: F45 and F46 in eu_det_share by share_route_bmc, a 40-cycle run without the lemma, and F47 to F49 in eu_dar by dar_order and dar_issue, F49 being a beat that arrives in a flush and is scored after it. In one run beside other jobs, dar_order took 93 s, dar_issue 413 s, dar_reach 6 s and share_route 4 s. |
-| Formal scope of the block word | bfp_expo, bfp_round, bfp_exact and bfp_decode prove bfp_encode and bfp_decode of eu_bfp_pkg as eu_fft_bfp and eu_det_bfp call them, for every block of four 16-bit values and every 32-bit word (microarchitecture, section 10.7). They do not cover the encoder's even-bin register or the decoder's lanes and parity, which tb_fft and the top_bfp tests check against the model. The concurrent form of the same properties runs in tb_bfp only and is not bound in the top-level tests. Each proof took 2 s or less. Each property fails on its planted faults F50 to F56 (`make formal-faults FAULTS="F50 F51 F52 F53 F54 F55 F56"`), and the concurrent form was tried on the faults of the rounding tie and of the code clamp only. |
+| Formal scope of the block word | bfp_expo, bfp_round, bfp_exact and bfp_decode prove bfp_encode and bfp_decode of eu_bfp_pkg as the Doppler-cube writer and eu_det_bfp call them, for every block of four 16-bit values and every 32-bit word (microarchitecture, section 10.7). They do not cover the encoder's even-bin registers or the decoder's lanes and parity, which tb_fft and the top_bfp tests check against the model. The concurrent form of the same properties runs in tb_bfp only and is not bound in the top-level tests. Each proof took 2 s or less. Each property fails on its planted faults F50 to F56 (`make formal-faults FAULTS="F50 F51 F52 F53 F54 F55 F56"`), and the concurrent form was tried on the faults of the rounding tie and of the code clamp only. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
 | Mutant runs | A mutant's test stops at its first failed check or assertion, so a test that fails and would then hang counts as a kill. No mutant of the table does this. tb_cm's own checks count errors and print TEST FAILED only at the end, so a mutant caught by them (M39) runs the whole of tb_cm, about 19 s more than one caught by an RTL assertion. |
