@@ -308,7 +308,8 @@ module tb_dar;
   // ===========================================================================
 
   always @(posedge clk) begin
-    bit deliver;
+    bit          deliver;
+    logic [31:0] idle_word;
     cycle <= cycle + 1;
     if (!running) begin
       req_valid  <= 1'b0;
@@ -483,8 +484,12 @@ module tb_dar;
         data.err   <= 1'b0;
         beats++;
       end else begin
-        data.data <= {4{$urandom()}};
-        data.mask <= 4'($urandom());
+        // Drawn first, because Verilator 5.052 evaluates the right-hand side
+        // once per 32-bit word of a wide packed-struct field
+        idle_word = $urandom();
+        data.data <= {4{idle_word}};
+        idle_word = $urandom();
+        data.mask <= 4'(idle_word);
       end
     end
   end

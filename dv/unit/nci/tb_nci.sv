@@ -159,21 +159,25 @@ module tb_nci;
   endfunction
 
   function automatic cplx_t random_sample(input int unsigned style);
-    cplx_t x;
+    cplx_t                 x;
+    logic signed [IqW-1:0] i;
+    logic signed [IqW-1:0] q;
     case (style)
       0: begin
-        x.i = 16'($urandom);
-        x.q = 16'($urandom);
+        i = 16'($urandom);
+        q = 16'($urandom);
       end
       1: begin
-        x.i = 16'($signed(8'($urandom)));
-        x.q = 16'($signed(8'($urandom)));
+        i = 16'($signed(8'($urandom)));
+        q = 16'($signed(8'($urandom)));
       end
       default: begin
-        x.i = ($urandom % 2 == 1) ? 16'sh8000 : 16'sh7FFF;
-        x.q = ($urandom % 2 == 1) ? 16'sh8000 : 16'sh7FFF;
+        i = ($urandom % 2 == 1) ? 16'sh8000 : 16'sh7FFF;
+        q = ($urandom % 2 == 1) ? 16'sh8000 : 16'sh7FFF;
       end
     endcase
+    x.i = i;
+    x.q = q;
     return x;
   endfunction
 
@@ -656,11 +660,18 @@ module tb_nci;
 
   always @(posedge clk) begin
     for (int bank = 0; bank < LoanBanks; bank++) begin
-      bank_req_t request;
+      bank_req_t                 request;
+      logic                      write;
+      logic      [ LoanRowW-1:0] row;
+      logic      [LoanWordW-1:0] word;
+      logic                      active;
+      write             = 1'($urandom);
+      row               = 8'($urandom);
+      word              = $urandom;
       request.req       = 1'b0;
-      request.we        = 1'($urandom);
-      request.addr      = 8'($urandom);
-      request.wdata     = $urandom;
+      request.we        = write;
+      request.addr      = row;
+      request.wdata     = word;
       read_due[bank]    = read_issued[bank];
       due_word[bank]    = issued_word[bank];
       read_issued[bank] = 1'b0;
@@ -669,7 +680,8 @@ module tb_nci;
         request.we   = 1'b1;
         request.addr = 8'(loan_row);
       end else if (loan_phase == LoanMix) begin
-        request.req = ($urandom % 5) != 0;
+        active      = ($urandom % 5) != 0;
+        request.req = active;
       end
       if (request.req && request.we) begin
         lent_word[bank][request.addr] = request.wdata;

@@ -286,6 +286,12 @@ module tb_rd;
     logic        [AxiAddrW-1:0] base;
     int unsigned                offset;
     int unsigned                pick;
+    bit                         gather;
+    int unsigned                elems;
+    int unsigned                runs;
+    int unsigned                repeats;
+    int unsigned                stride;
+    int unsigned                stride_outer;
 
     base = region_base(client);
     if (coin(30)) begin
@@ -296,9 +302,13 @@ module tb_rd;
       return directed_cmd;
     end
 
+    // Every random value is drawn into a variable before it is assigned to a
+    // field, because Verilator 5.052 evaluates the right-hand side once per 32-bit
+    // word of a field that crosses a word boundary (addr, stride1, stride2).
     if (throughput_mode) begin
       // one tile row: 16 bins, 128 chirps, 4 channels
-      command.addr      = base + AxiAddrW'(4 * ($urandom % 2 == 0 ? 237 : 256));
+      offset            = 4 * ($urandom % 2 == 0 ? 237 : 256);
+      command.addr      = base + AxiAddrW'(offset);
       command.run_elems = 16;
       command.runs1     = 128;
       command.stride1   = 1024;
@@ -315,10 +325,12 @@ module tb_rd;
     command.addr = base + AxiAddrW'(offset);
 
     if (client == RdGather) begin
+      runs              = coin(20) ? 1 + $urandom % 256 : 1 + $urandom % 24;
+      stride            = 16 * (1 + $urandom % 256) + 4 * ($urandom % 4);
       command.gather    = 1'b1;
       command.run_elems = 1;
-      command.runs1     = 10'(coin(20) ? 1 + $urandom % 256 : 1 + $urandom % 24);
-      command.stride1   = 16 * (1 + $urandom % 256) + 4 * ($urandom % 4);
+      command.runs1     = 10'(runs);
+      command.stride1   = stride;
       command.runs2     = 1;
       command.stride2   = 0;
       return command;
@@ -331,33 +343,43 @@ module tb_rd;
       command.addr   = base + AxiAddrW'(offset);
       command.gather = 1'b0;
       if (coin(25)) begin
-        command.run_elems = RunElemW'(2 * (1 + $urandom % 1024));
-        command.runs1     = 10'(1 + $urandom % 3);
+        elems = 2 * (1 + $urandom % 1024);
+        runs  = 1 + $urandom % 3;
       end else begin
-        command.run_elems = RunElemW'(2 * (1 + $urandom % 24));
-        command.runs1     = 10'(coin(30) ? 512 : 1 + $urandom % 512);
+        elems = 2 * (1 + $urandom % 24);
+        runs  = coin(30) ? 512 : 1 + $urandom % 512;
       end
-      command.stride1 = 16 * ((4 * int'(command.run_elems) + 15) / 16 + $urandom % 8);
-      command.runs2   = 1;
-      command.stride2 = 0;
+      stride            = 16 * ((4 * elems + 15) / 16 + $urandom % 8);
+      command.run_elems = RunElemW'(elems);
+      command.runs1     = 10'(runs);
+      command.stride1   = stride;
+      command.runs2     = 1;
+      command.stride2   = 0;
       return command;
     end
 
-    command.gather = coin(15);
-    pick = $urandom % 10;
+    gather = coin(15);
+    pick   = $urandom % 10;
     if (pick < 5) begin
-      command.run_elems = RunElemW'(1 + $urandom % 16);
+      elems = 1 + $urandom % 16;
     end else if (pick < 8) begin
-      command.run_elems = RunElemW'(1 + $urandom % 80);
+      elems = 1 + $urandom % 80;
     end else if (pick < 9) begin
-      command.run_elems = RunElemW'(1 + $urandom % 300);
+      elems = 1 + $urandom % 300;
     end else begin
-      command.run_elems = RunElemW'(1 + $urandom % 1024);
+      elems = 1 + $urandom % 1024;
     end
-    command.runs1   = 10'(coin(30) ? 1 : 1 + $urandom % 6);
-    command.runs2   = ChanCntW'(coin(30) ? 1 : 1 + $urandom % 3);
-    command.stride1 = 4 * ($urandom % 4096);
-    command.stride2 = 4 * ($urandom % 32768);
+    runs              = coin(30) ? 1 : 1 + $urandom % 6;
+    repeats           = coin(30) ? 1 : 1 + $urandom % 3;
+    stride            = 4 * ($urandom % 4096);
+    stride_outer      = 4 * ($urandom % 32768);
+
+    command.gather    = gather;
+    command.run_elems = RunElemW'(elems);
+    command.runs1     = 10'(runs);
+    command.runs2     = ChanCntW'(repeats);
+    command.stride1   = stride;
+    command.stride2   = stride_outer;
     if (command.run_elems > 300 || client == RdDesc || client == RdWindow || client == RdRow) begin
       command.runs1 = 1;
       command.runs2 = 1;

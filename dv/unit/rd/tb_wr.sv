@@ -243,6 +243,7 @@ module tb_wr;
     wr_cmd_t                    command;
     logic        [AxiAddrW-1:0] base;
     int unsigned                offset;
+    int unsigned                beats;
     base = region_base(client);
     if (coin(30)) begin
       base = base | FaultZone;
@@ -253,16 +254,17 @@ module tb_wr;
     end
     if (tput_kind == 1) begin
       offset = 4096 * ($urandom % 256) + 16 * ($urandom % 4);
-      command.beats = 5;
+      beats  = 5;
     end else if (tput_kind == 2) begin
       offset = 1024 * ($urandom % 1024);
-      command.beats = 64;
+      beats  = 64;
     end else if (coin(50)) begin
-      command.beats = WrBeatsW'(1 + $urandom % 6);
+      beats = 1 + $urandom % 6;
     end else begin
-      command.beats = WrBeatsW'(1 + $urandom % 64);
+      beats = 1 + $urandom % 64;
     end
-    command.addr = base + AxiAddrW'(offset);
+    command.beats = WrBeatsW'(beats);
+    command.addr  = base + AxiAddrW'(offset);
     return command;
   endfunction
 
@@ -280,10 +282,17 @@ module tb_wr;
   int unsigned     tput_bursts;
   int unsigned     tput_commands;
 
+  // Drawn into variables first, because Verilator 5.052 evaluates the
+  // right-hand side once per 32-bit word of a packed-struct field that
+  // crosses a word boundary
   function automatic wr_beat_t make_beat(input bit last);
-    wr_beat_t value;
-    value.data = {$urandom, $urandom, $urandom, $urandom};
-    value.strb = coin(60) ? '1 : AxiStrbW'($urandom);
+    wr_beat_t                value;
+    logic     [AxiDataW-1:0] data;
+    logic     [AxiStrbW-1:0] strb;
+    data       = {$urandom, $urandom, $urandom, $urandom};
+    strb       = coin(60) ? '1 : AxiStrbW'($urandom);
+    value.data = data;
+    value.strb = strb;
     value.last = last;
     return value;
   endfunction
