@@ -26,6 +26,11 @@ static int fits(int32_t value, unsigned expo) {
  * =========================================================================== */
 
 uint32_t eu_bfp_encode(uint32_t even, uint32_t odd) {
+  unsigned clipped;
+  return eu_bfp_encode_clipped(even, odd, &clipped);
+}
+
+uint32_t eu_bfp_encode_clipped(uint32_t even, uint32_t odd, unsigned *clipped) {
   static const unsigned lsb[4] = {EU_BFP_EVEN_I_LSB, EU_BFP_EVEN_Q_LSB, EU_BFP_ODD_I_LSB,
                                   EU_BFP_ODD_Q_LSB};
   int32_t value[4] = {low_half(even), high_half(even), low_half(odd), high_half(odd)};
@@ -37,9 +42,13 @@ uint32_t eu_bfp_encode(uint32_t even, uint32_t odd) {
     expo++;
 
   uint32_t word = expo << EU_BFP_EXPO_LSB;
+  *clipped      = 0;
   for (unsigned i = 0; i < 4; i++) {
     int32_t mant = round_half_even(value[i], expo);
-    if (mant > 63) mant = 63;
+    if (mant > 63) {
+      mant = 63;
+      *clipped |= 1u << i;
+    }
     word |= ((uint32_t)mant & 0x7Fu) << lsb[i];
   }
   return word;

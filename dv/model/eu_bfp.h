@@ -18,6 +18,10 @@
 /* Word of the block (even, odd); samples hold I in 15:0 and Q in 31:16 */
 uint32_t eu_bfp_encode(uint32_t even, uint32_t odd);
 
+/* The same, with bit n of *clipped set where mantissa n (even I, even Q, odd I,
+ * odd Q) was clipped at 63 */
+uint32_t eu_bfp_encode_clipped(uint32_t even, uint32_t odd, unsigned *clipped);
+
 /* Sample of bin parity odd (0 or 1) decoded from a word */
 uint32_t eu_bfp_decode(uint32_t word, unsigned odd);
 

@@ -1430,7 +1430,8 @@ static const case_entry_t cases[] = {
     {"bfp_chain", case_bfp_chain},         {"bfp_mismatch", case_bfp_mismatch},
     {"bfp_mismatch_err", case_bfp_mismatch_err}, {"bfp_slices", case_bfp_slices},
     {"bfp_abort_sweep", case_bfp_abort_sweep}, {"bfp_err_sweep", case_bfp_err_sweep},
-    {"bfp_reset", case_bfp_reset},         {"perf_bfp_aligned", case_perf_bfp_aligned},
+    {"bfp_reset", case_bfp_reset},         {"bfp_fft_sat", case_bfp_fft_sat},
+    {"perf_bfp_aligned", case_perf_bfp_aligned},
     {"perf_bfp_unaligned", case_perf_bfp_unaligned},
     {"dar_abort_states", case_dar_abort_states}, {"dar_abort_ahead", case_dar_abort_ahead},
     {"dar_err_states", case_dar_err_states}, {"dar_fetch_err", case_dar_fetch_err}};

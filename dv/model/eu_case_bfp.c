@@ -8,6 +8,8 @@
 #define BFP_EXPO_MAX    9
 #define BFP_MIN_PARITY  2
 #define BFP_PAGE        4096u
+#define BFP_CLIP_QUIET  1
+#define BFP_CLIP_SAT    2
 
 /* ===========================================================================
  * Case state
@@ -19,6 +21,8 @@ static struct {
   unsigned need_split;        /* half-lines that must cross a 4-KB boundary */
   int      (*next_post)(void);
   uint64_t reset_writes;
+  unsigned clip_want[MAX_JOBS];     /* BFP_CLIP_QUIET or BFP_CLIP_SAT */
+  eu_job_res_t clip_res[MAX_JOBS];  /* the model's counts for the job */
 } B;
 
 static void bfp_reset(void) { memset(&B, 0, sizeof(B)); }
@@ -811,6 +815,168 @@ static void case_bfp_slices(void) {
     S.inv_group[2][i] = bfp_add(&d, 0);
   }
   bfp_post_on();
+}
+
+/* ===========================================================================
+ * FFT saturation and mantissa clips
+ * =========================================================================== */
+
+/* One line of exactly known spectrum. With every stage halving and a unity
+ * window, D·v at chirp bD/4 adds v·(-j)^(bk) to every bin k, and a·j^(bm)
+ * along the chirps adds a to bin bD/4 alone, with no rounding anywhere. */
+typedef struct {
+  int16_t impulse[4][2];
+  int16_t tone[4][2];
+} bfp_line_t;
+
+static const bfp_line_t bfp_clip_lines[] = {
+    {{{127, 0}}, {{0}}},                                /* e = 1, I clips in every bin */
+    {{{-128, 127}}, {{0}}},                             /* e = 1, Q clips, I is -64 */
+    {{{200, 40}, {0, 0}, {55, -20}}, {{0}}},            /* e = 2, even bins clip */
+    {{{300, -100}, {0, 0}, {-208, 300}}, {{0}}},        /* e = 3, odd bins clip on the tie */
+    {{{1015, -1024}}, {{0}}},                           /* e = 4, one below the clip */
+    {{{1016, 0}}, {{0}}},                               /* e = 4, the tie clips */
+    {{{0, 0}, {0, 1020}}, {{0}}},                       /* e = 4, bins 4i and 4i + 1 clip */
+    {{{0, 1023}}, {{0, 0}, {0, 0}, {-2048, 0}}},        /* bin D/2 lifts its block to e = 5 */
+    {{{63, -64}}, {{0}}},                               /* e = 0, exact */
+    {{{0}}, {{32512, -32768}}},                         /* e = 9 at bin 0 */
+    {{{0}}, {{0, 0}, {8128, -8192}}},                   /* e = 7 at bin D/4 */
+    {{{0}}, {{0, 0}, {0, 0}, {16383, 16256}}},          /* e = 8 at bin D/2 */
+    {{{0}}, {{0, 0}, {0, 0}, {0, 0}, {-4096, 4095}}},   /* e = 6 at bin 3D/4 */
+    {{{0}}, {{0, 0}, {0, 0}, {20000, -20000}}}          /* e = 9 at bin D/2, no clip */
+};
+
+#define BFP_CLIP_LINES (sizeof(bfp_clip_lines) / sizeof(bfp_clip_lines[0]))
+
+/* Input sample of chirp m, or 0 with *fits clear when a part leaves 16 bits */
+static uint32_t bfp_clip_sample(const bfp_line_t *line, unsigned size, unsigned m, int *fits) {
+  int32_t part[2] = {0, 0};
+  for (unsigned b = 0; b < 4; b++) {
+    int32_t re = line->tone[b][0], im = line->tone[b][1];
+    switch ((b * m) & 3u) {
+      case 0: part[0] += re; part[1] += im; break;
+      case 1: part[0] -= im; part[1] += re; break;
+      case 2: part[0] -= re; part[1] -= im; break;
+      default: part[0] += im; part[1] -= re; break;
+    }
+    if (m == b * size / 4) {
+      part[0] += (int32_t)size * line->impulse[b][0];
+      part[1] += (int32_t)size * line->impulse[b][1];
+    }
+  }
+  for (unsigned i = 0; i < 2; i++)
+    if (part[i] < -32768 || part[i] > 32767) *fits = 0;
+  return (uint32_t)(uint16_t)part[0] | (uint32_t)(uint16_t)part[1] << 16;
+}
+
+/* Lines of the table that fit 16-bit inputs at the job's D, in turn from a
+ * random start */
+static void bfp_clip_inputs(const eu_desc_t *d) {
+  unsigned size = dsize(d), usable[BFP_CLIP_LINES], count = 0;
+  for (unsigned i = 0; i < BFP_CLIP_LINES; i++) {
+    int fits = 1;
+    for (unsigned m = 0; m < size; m++) bfp_clip_sample(&bfp_clip_lines[i], size, m, &fits);
+    if (fits) usable[count++] = i;
+  }
+  bfp_require(count > 0, "no clip line fits the FFT size");
+
+  unsigned next = pick(count);
+  eu_gen_window(S.init, d->win_base, size, EU_WIN_RECT);
+  for (unsigned r = d->range_start; r < d->range_start + d->range_count; r++)
+    for (unsigned c = 0; c < d->chan; c++) {
+      const bfp_line_t *line = &bfp_clip_lines[usable[next++ % count]];
+      int               fits = 1;
+      for (unsigned m = 0; m < size; m++) {
+        uint64_t a = d->cube_base + (uint64_t)c * d->cube_chan_stride +
+                     (uint64_t)m * d->cube_chirp_stride + 4ull * r;
+        eu_mem_wr32(S.init, a & EU_MEM_ADDR_MASK, bfp_clip_sample(line, size, m, &fits));
+      }
+    }
+}
+
+/* A clip job with the model's counts kept for the check after the run */
+static void bfp_clip_add(eu_desc_t *d, unsigned want) {
+  eu_job_res_t res;
+  d->nci_shift = 8;
+  d->combine   = EU_COMBINE_OR;
+  bfp_clip_inputs(d);
+  dry_records(d, NULL, 0, &res);
+  unsigned n     = bfp_add(d, 0);
+  B.clip_want[n] = want;
+  B.clip_res[n]  = res;
+  printf("%s job %u: model FFT_SAT %u, clipped mantissas %u and %u (even and odd bins) below "
+         "D/2, %u and %u from D/2\n",
+         S.name, n, res.fft_sat, res.bfp_clips[0][0], res.bfp_clips[0][1], res.bfp_clips[1][0],
+         res.bfp_clips[1][1]);
+}
+
+/* FFT_SAT leaves out the clip of a mantissa at 63 and keeps the FFT's own
+ * saturations, and every word written must match the model */
+static int bfp_clip_post(void) {
+  int errors = 0;
+  for (unsigned n = 0; n < S.ring[0].count; n++) {
+    if (!B.clip_want[n]) continue;
+    const job_t        *j   = &S.job[0][n];
+    const eu_desc_t    *d   = &j->desc;
+    const eu_job_res_t *res = &B.clip_res[n];
+    uint32_t cpl     = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_WORD);
+    uint32_t sat     = eu_mem_rd32(S.dut, j->desc_addr + EU_CPL_FFT_SAT);
+    uint32_t sat_exp = eu_mem_rd32(S.exp, j->desc_addr + EU_CPL_FFT_SAT);
+    uint64_t words = 0, wrong = 0;
+
+    for (unsigned c = 0; c < d->chan; c++)
+      for (unsigned r = d->range_start; r < d->range_start + d->range_count; r++)
+        for (uint64_t w = 0; w < eu_dc_line_bytes(d) / 4; w++) {
+          uint64_t a = eu_dc_addr(d, c, r, 0) + 4 * w;
+          wrong += eu_mem_rd32(S.dut, a) != eu_mem_rd32(S.exp, a);
+          words++;
+        }
+
+    printf("%s job %u: code %u, FFT_SAT %u (model %u), %llu of %llu Doppler-cube words differ "
+           "from the model\n",
+           S.name, n, EU_CPL_CODE(cpl), sat, sat_exp, (unsigned long long)wrong,
+           (unsigned long long)words);
+    if (EU_CPL_CODE(cpl) != EU_CODE_OK || sat != sat_exp || sat_exp != res->fft_sat || wrong) {
+      printf("ERROR: %s job %u: completion or Doppler cube differs from the model\n", S.name, n);
+      errors++;
+    }
+
+    /* the scene itself must clip in both half-lines and at both parities */
+    for (unsigned half = 0; half < 2; half++)
+      for (unsigned odd = 0; odd < 2; odd++)
+        if (res->bfp_clips[half][odd] == 0) {
+          printf("ERROR: %s job %u: the model clipped no mantissa at %s bins %s D/2\n", S.name,
+                 n, odd ? "odd" : "even", half ? "from" : "below");
+          errors++;
+        }
+    if ((B.clip_want[n] == BFP_CLIP_SAT) != (res->fft_sat != 0)) {
+      printf("ERROR: %s job %u: the model counts %u FFT saturations, expected %s\n", S.name, n,
+             res->fft_sat, B.clip_want[n] == BFP_CLIP_SAT ? "some" : "none");
+      errors++;
+    }
+  }
+  return errors;
+}
+
+/* Mantissa clips without FFT saturation at D = 32 over partial tile rows and
+ * at D = 256, then clips beside saturations of the last stage, which keeps
+ * its output */
+static void case_bfp_fft_sat(void) {
+  bfp_reset();
+  new_ring(0, 4);
+
+  eu_desc_t a = bfp_job(5, 3, 301, 24, -1, 1, 0);
+  bfp_clip_add(&a, BFP_CLIP_QUIET);
+
+  eu_desc_t b = bfp_job(8, 2, 700, 10, -1, 1, 0);
+  bfp_clip_add(&b, BFP_CLIP_QUIET);
+
+  eu_desc_t c   = bfp_job(5, 2, 64, 16, -1, 0, 0);
+  c.stage_scale = 0x0F;
+  bfp_clip_add(&c, BFP_CLIP_SAT);
+
+  bfp_post_on();
+  B.next_post = bfp_clip_post;
 }
 
 /* ===========================================================================

@@ -723,6 +723,7 @@ static void doppler_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) 
   uint32_t  x[512], spec[512], acc[512];
   eu_cut_t  cut[512];
   uint64_t  fft_sat = 0, nci_sat = 0;
+  uint64_t  clips[2][2] = {{0, 0}, {0, 0}};
 
   for (unsigned m = 0; m < dsize; m++) {
     uint64_t a = d->win_base + 2 * m;
@@ -740,10 +741,16 @@ static void doppler_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) 
       }
       eu_fft_line(x, win, d->log2d, d->stage_scale, spec, &fft_sat);
       for (unsigned k = 0; k < dsize; k++) {
-        if (!d->dc_bfp)
+        if (!d->dc_bfp) {
           job_wr32(ctx, eu_dc_addr(d, c, r, k), spec[k], EU_ACC_DC, 0);
-        else if (k & 1u)
-          job_wr32(ctx, eu_dc_addr(d, c, r, k), eu_bfp_encode(spec[k - 1], spec[k]), EU_ACC_DC, 0);
+        } else if (k & 1u) {
+          unsigned clipped;
+          uint32_t word = eu_bfp_encode_clipped(spec[k - 1], spec[k], &clipped);
+          unsigned half = k >= dsize / 2;
+          clips[half][0] += (clipped & 1u) + (clipped >> 1 & 1u);
+          clips[half][1] += (clipped >> 2 & 1u) + (clipped >> 3 & 1u);
+          job_wr32(ctx, eu_dc_addr(d, c, r, k), word, EU_ACC_DC, 0);
+        }
         uint64_t sum = (uint64_t)acc[k] + eu_power(spec[k], d->nci_shift);
         if (sum > POWER_MAX) {
           sum = POWER_MAX;
@@ -760,6 +767,8 @@ static void doppler_pass(job_ctx_t *ctx, const eu_desc_t *d, eu_job_res_t *res) 
   }
   res->fft_sat = sat32(fft_sat);
   res->nci_sat = sat32(nci_sat);
+  for (unsigned half = 0; half < 2; half++)
+    for (unsigned odd = 0; odd < 2; odd++) res->bfp_clips[half][odd] = sat32(clips[half][odd]);
 }
 
 /* ---------------------------------------------------------------------------

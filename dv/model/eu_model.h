@@ -270,6 +270,9 @@ typedef struct {
   uint32_t nci_sat;
   uint32_t ang_sat;
   int      overflow;
+  /* Mantissas clipped at 63 with DC_BFP, by half-line and bin parity. Not
+   * part of the completion status. */
+  uint32_t bfp_clips[2][2];
 } eu_job_res_t;
 
 void eu_model_fetch(const eu_mem_t *mem, uint64_t desc_addr, unsigned desc_size,

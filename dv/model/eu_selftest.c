@@ -2452,19 +2452,24 @@ static void test_bfp_word(void) {
 #define S16(i, q) ((uint32_t)(uint16_t)(i) | ((uint32_t)(uint16_t)(q) << 16))
   static const struct {
     uint32_t even, odd, word;
+    unsigned clipped;
   } known[] = {
-      {S16(0, 0), S16(0, 0), 0x00000000u},         /* all zero */
-      {S16(63, -64), S16(1, -1), 0xFE0603F0u},     /* e = 0 at its limits */
-      {S16(64, 0), S16(0, 0), 0x00000201u},        /* 64 needs e = 1 */
-      {S16(-65, 0), S16(0, 0), 0x00000601u},       /* -32.5 rounds to even, -32 */
-      {S16(64, 3), S16(5, -1), 0x00081201u},       /* 1.5 up to 2, 2.5 and -0.5 down */
-      {S16(127, 0), S16(1, 0), 0x000003F1u},       /* 63.5 reaches 64, saturates to 63 */
-      {S16(32767, -32768), S16(0, 0), 0x000203F9u} /* full scale, e = 9 */
+      {S16(0, 0), S16(0, 0), 0x00000000u, 0},           /* all zero */
+      {S16(63, -64), S16(1, -1), 0xFE0603F0u, 0},       /* e = 0 at its limits */
+      {S16(64, 0), S16(0, 0), 0x00000201u, 0},          /* 64 needs e = 1 */
+      {S16(-65, 0), S16(0, 0), 0x00000601u, 0},         /* -32.5 rounds to even, -32 */
+      {S16(64, 3), S16(5, -1), 0x00081201u, 0},         /* 1.5 up to 2, 2.5 and -0.5 down */
+      {S16(127, 0), S16(1, 0), 0x000003F1u, 1},         /* 63.5 reaches 64, saturates to 63 */
+      {S16(32767, -32768), S16(0, 0), 0x000203F9u, 1},  /* full scale, e = 9 */
+      {S16(0, 253), S16(254, 255), 0x7EFDF802u, 0xC},   /* 63.25 stays, the odd bin clips */
+      {S16(-256, 0), S16(253, 0), 0x00FC0402u, 0}       /* -256 fits e = 2 as -64 */
   };
   for (unsigned i = 0; i < sizeof(known) / sizeof(known[0]); i++) {
-    uint32_t word = eu_bfp_encode(known[i].even, known[i].odd);
-    CHECK(word == known[i].word, "BFP encode %08x %08x gives %08x, expected %08x", known[i].even,
-          known[i].odd, word, known[i].word);
+    unsigned clipped;
+    uint32_t word = eu_bfp_encode_clipped(known[i].even, known[i].odd, &clipped);
+    CHECK(word == known[i].word && clipped == known[i].clipped,
+          "BFP encode %08x %08x gives %08x with clip mask %x, expected %08x and %x", known[i].even,
+          known[i].odd, word, clipped, known[i].word, known[i].clipped);
   }
   CHECK(eu_bfp_decode(0x000203F9u, 0) == S16(32256, -32768) && eu_bfp_decode(0x000003F1u, 0) == S16(126, 0),
         "BFP decode of the full-scale and saturated words");
