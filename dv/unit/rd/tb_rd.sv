@@ -287,9 +287,9 @@ module tb_rd;
     int unsigned                offset;
     int unsigned                pick;
     bit                         gather;
-    int unsigned                elems;
-    int unsigned                runs;
-    int unsigned                repeats;
+    logic        [RunElemW-1:0] elems;
+    logic        [         9:0] runs;
+    logic        [ChanCntW-1:0] repeats;
     int unsigned                stride;
     int unsigned                stride_outer;
 
@@ -325,11 +325,11 @@ module tb_rd;
     command.addr = base + AxiAddrW'(offset);
 
     if (client == RdGather) begin
-      runs              = coin(20) ? 1 + $urandom % 256 : 1 + $urandom % 24;
+      runs              = 10'(coin(20) ? 1 + $urandom % 256 : 1 + $urandom % 24);
       stride            = 16 * (1 + $urandom % 256) + 4 * ($urandom % 4);
       command.gather    = 1'b1;
       command.run_elems = 1;
-      command.runs1     = 10'(runs);
+      command.runs1     = runs;
       command.stride1   = stride;
       command.runs2     = 1;
       command.stride2   = 0;
@@ -343,15 +343,15 @@ module tb_rd;
       command.addr   = base + AxiAddrW'(offset);
       command.gather = 1'b0;
       if (coin(25)) begin
-        elems = 2 * (1 + $urandom % 1024);
-        runs  = 1 + $urandom % 3;
+        elems = RunElemW'(2 * (1 + $urandom % 1024));
+        runs  = 10'(1 + $urandom % 3);
       end else begin
-        elems = 2 * (1 + $urandom % 24);
-        runs  = coin(30) ? 512 : 1 + $urandom % 512;
+        elems = RunElemW'(2 * (1 + $urandom % 24));
+        runs  = 10'(coin(30) ? 512 : 1 + $urandom % 512);
       end
-      stride            = 16 * ((4 * elems + 15) / 16 + $urandom % 8);
-      command.run_elems = RunElemW'(elems);
-      command.runs1     = 10'(runs);
+      stride            = 16 * ((4 * int'(elems) + 15) / 16 + $urandom % 8);
+      command.run_elems = elems;
+      command.runs1     = runs;
       command.stride1   = stride;
       command.runs2     = 1;
       command.stride2   = 0;
@@ -361,23 +361,23 @@ module tb_rd;
     gather = coin(15);
     pick   = $urandom % 10;
     if (pick < 5) begin
-      elems = 1 + $urandom % 16;
+      elems = RunElemW'(1 + $urandom % 16);
     end else if (pick < 8) begin
-      elems = 1 + $urandom % 80;
+      elems = RunElemW'(1 + $urandom % 80);
     end else if (pick < 9) begin
-      elems = 1 + $urandom % 300;
+      elems = RunElemW'(1 + $urandom % 300);
     end else begin
-      elems = 1 + $urandom % 1024;
+      elems = RunElemW'(1 + $urandom % 1024);
     end
-    runs              = coin(30) ? 1 : 1 + $urandom % 6;
-    repeats           = coin(30) ? 1 : 1 + $urandom % 3;
+    runs              = 10'(coin(30) ? 1 : 1 + $urandom % 6);
+    repeats           = ChanCntW'(coin(30) ? 1 : 1 + $urandom % 3);
     stride            = 4 * ($urandom % 4096);
     stride_outer      = 4 * ($urandom % 32768);
 
     command.gather    = gather;
-    command.run_elems = RunElemW'(elems);
-    command.runs1     = 10'(runs);
-    command.runs2     = ChanCntW'(repeats);
+    command.run_elems = elems;
+    command.runs1     = runs;
+    command.runs2     = repeats;
     command.stride1   = stride;
     command.stride2   = stride_outer;
     if (command.run_elems > 300 || client == RdDesc || client == RdWindow || client == RdRow) begin

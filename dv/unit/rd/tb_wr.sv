@@ -243,7 +243,7 @@ module tb_wr;
     wr_cmd_t                    command;
     logic        [AxiAddrW-1:0] base;
     int unsigned                offset;
-    int unsigned                beats;
+    logic        [WrBeatsW-1:0] beats;
     base = region_base(client);
     if (coin(30)) begin
       base = base | FaultZone;
@@ -259,11 +259,11 @@ module tb_wr;
       offset = 1024 * ($urandom % 1024);
       beats  = 64;
     end else if (coin(50)) begin
-      beats = 1 + $urandom % 6;
+      beats = WrBeatsW'(1 + $urandom % 6);
     end else begin
-      beats = 1 + $urandom % 64;
+      beats = WrBeatsW'(1 + $urandom % 64);
     end
-    command.beats = WrBeatsW'(beats);
+    command.beats = beats;
     command.addr  = base + AxiAddrW'(offset);
     return command;
   endfunction
