@@ -16,13 +16,13 @@
  * =========================================================================== */
 
 static struct {
-  unsigned parity[MAX_JOBS];  /* records must show both Doppler parities */
-  int      need_range;        /* exponents 0 and 9 must both be written */
-  unsigned need_split;        /* half-lines that must cross a 4-KB boundary */
-  int      (*next_post)(void);
-  uint64_t reset_writes;
-  unsigned clip_want[MAX_JOBS];     /* BFP_CLIP_QUIET or BFP_CLIP_SAT */
-  eu_job_res_t clip_res[MAX_JOBS];  /* the model's counts for the job */
+  unsigned     parity[MAX_JOBS];     /* records must show both Doppler parities */
+  int          need_range;           /* exponents 0 and 9 must both be written */
+  unsigned     need_split;           /* half-lines that must cross a 4-KB boundary */
+  int          (*next_post)(void);
+  uint64_t     reset_writes;
+  unsigned     clip_want[MAX_JOBS];  /* BFP_CLIP_QUIET or BFP_CLIP_SAT */
+  eu_job_res_t clip_res[MAX_JOBS];   /* the model's counts for the job */
 } B;
 
 static void bfp_reset(void) { memset(&B, 0, sizeof(B)); }
@@ -848,7 +848,7 @@ static const bfp_line_t bfp_clip_lines[] = {
 
 #define BFP_CLIP_LINES (sizeof(bfp_clip_lines) / sizeof(bfp_clip_lines[0]))
 
-/* Input sample of chirp m, or 0 with *fits clear when a part leaves 16 bits */
+/* Input sample of chirp m. *fits is cleared when a part leaves 16 bits. */
 static uint32_t bfp_clip_sample(const bfp_line_t *line, unsigned size, unsigned m, int *fits) {
   int32_t part[2] = {0, 0};
   for (unsigned b = 0; b < 4; b++) {
