@@ -493,7 +493,7 @@ weaknesses that a user should know of.
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. dar_order and dar_issue check eu_dar for 22 cycles from reset, at H of 2 or 4 and cell powers of 0 to 3, with the hypothesis bin and the step counters of eu_dar_cmd's two shift-and-add loops cut to free values. That bound holds a flush while beats are owed followed by the result of a record taken after it (dar_reach, reached at step 21), but not eu_dar's full read-ahead of four records, and each further cycle costs minutes. k-induction of these properties does not close without invariants that tie the checker's counts to eu_dar_cmd's walk and to the beats owed, which were not written, and abc pdr did not decide them within 10 minutes. share_route is proved by k-induction. |
 | Units not laid out on their current RTL | eu_fft and eu_det changed for the block-floating-point cube after their runs in the table (eu_fft in its encoders and the Doppler-cube writer, eu_det in its gather address and decode), and neither has been laid out again. eu_fft whole also misses WC setup (its own row). |
 | tb_pkdet seed 12 | tb_pkdet runs seed 1 in the test command and passes. At seed 12 its case ang-held-2 fails the testbench's own check that record 4 waits for its angle behind snapshot 5: with the hold fault placed at snapshot 5 and four holds, records 1 to 4 can be issued before snapshot 5 is gathered, which the specification allows, so the case does not always build the scene it is meant to test. The record count is correct. It fails the same way on the RTL before the block-floating-point cube. |
-| Random fields of wide packed structs | Verilator 5.052 evaluates the right-hand side of an assignment to a packed-struct field that crosses a 32-bit word boundary once per word, so a $urandom written straight into such a field mixes the bits of two draws. tb_pkdet gave its snapshot stride the value 0 that way, which made counted snapshots overlap after an abort. Verilator can also evaluate one $urandom for two assignments in a row to fields of one word, as a copy of tb_nci's sample function showed by taking I and Q from the two halves of one draw. tb_pkdet, tb_rd, tb_wr, tb_nci and tb_dar now draw every value into a variable before it reaches a packed-struct field. The former command and beat functions of tb_rd and tb_wr, compiled alone with Verilator 5.052, kept every range they were written to keep over 200,000 and 300,000 commands, so only the order of draws changed. With the new draws, tb_rd, tb_wr and tb_dar pass at seeds 1 to 5. tb_nci passes at seeds 2, 4 and 5 and fails at seeds 1 and 3 in its case flush_meet3_1, which waits for the 9th (seed 1) or 5th (seed 3) cycle of a three-way bank meet in a job that has only 2, so its flush is never raised and the job completes. This is a limit of the case, as with tb_pkdet seed 12, and no data check of eu_nci failed. Seed 1 is the one the test command runs. |
+| Random fields of wide packed structs | Verilator 5.052 evaluates the right-hand side of an assignment to a packed-struct field that crosses a 32-bit word boundary once per word, so a $urandom written straight into such a field mixes the bits of two draws. tb_pkdet gave its snapshot stride the value 0 that way, which made counted snapshots overlap after an abort. Verilator can also evaluate one $urandom for two assignments in a row to fields of one word, as a copy of tb_nci's sample function showed by taking I and Q from the two halves of one draw. tb_pkdet, tb_rd, tb_wr, tb_nci and tb_dar now draw every value into a variable before it reaches a packed-struct field. The former command and beat functions of tb_rd and tb_wr, compiled alone with Verilator 5.052, kept every range they were written to keep over 200,000 and 300,000 commands, so only the order of draws changed. With the new draws, tb_rd, tb_wr and tb_dar pass at seeds 1 to 5. tb_nci then failed at seeds 1 and 3 in its case flush_meet3_1, which waited for up to the 9th cycle of a three-way bank meet in a job that had only 2, so its flush was never raised. Both three-way meet cases now flush at the first or the second meet, and tb_nci passes at seeds 1 to 6. |
 | Snapshot stride below 4·C | Validation accepts any SNAP_STRIDE that is a multiple of 16, including 0 and values below 4·C, where the snapshots of consecutive records overlap. The specification does not say what the counted snapshots hold after an abort in that case. |
 | FFT_SAT with DC_BFP | The specification leaves the mantissa clip at 63 out of FFT_SAT. top_bfp_fft_sat writes lines of exactly known spectrum whose values reach 64 after rounding at exponents 1 to 9, at even and odd bins of both half-lines. Its two jobs without FFT saturation (D = 32 over partial tile rows, and D = 256) must complete with FFT_SAT 0. Its third job keeps the output of the last stage, so the FFT saturates beside the clipped mantissas, and FFT_SAT must equal the model's count (10 at seed 1). The model counts its clipped mantissas by half-line and bin parity, and the test fails when any of these counts is 0 or when the completion word or the Doppler cube differs from the model. It passed at seeds 1 to 3. It failed, as it should, against a copy of the model that added the clips to FFT_SAT and against a copy whose clip count stayed 0. Saturation is forced in the last stage only, and no snapshot is gathered from the clipped words. |
 | Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. DC_BFP is drawn from a generator of its own, so each seed draws the same ring as before apart from that bit, and it stays clear on jobs whose error address is drawn from their Doppler-cube writes or gathers and on jobs with an abort, whose trigger counts Doppler-cube bursts. tb_rd sends only single-run window commands, as eu_fft does. |
