@@ -319,7 +319,7 @@ their run times are the sums of the pieces.
 
 | Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
 |---|---|---|---|---|---|---|---|---|
-| eu_job | full | 11,055 | 1,267.2 | +730.8 / +39.8 | +832.5 / +18.3 | 34 min | f062017 | pass |
+| eu_job | full | 10,987 | 1,260.0 | +757.6 / +32.9 | +844.2 / +18.7 | 21 min | a63cc7e | pass |
 | eu_rd | full | 21,197 | 2,484.9 | +451.7 / +48.4 | +718.1 / +19.7 | 107 min | b6e840b | pass |
 | eu_wr | full | 16,931 | 1,908.8 | +575.5 / +40.1 | +757.9 / +11.6 | 203 min | 51edbfe | pass |
 | eu_ct | full | 30,752 | 3,150.7 | +40.1 / +67.1 | +521.7 / +19.0 | 264 min | 51edbfe | pass |
@@ -329,7 +329,7 @@ their run times are the sums of the pieces.
 | eu_cfe_list | RefMax 32 | 32,651 after placement | | -651.8 after clock-tree repair | | stopped | b6e840b | history, see below |
 | eu_thr | full | 11,507 | 1,390.9 | +688.2 / +41.8 | +837.7 / +15.2 | 101 min | b6e840b | pass |
 | eu_pk | full | 17,680 | 1,839.6 | +703.2 / +49.7 | +819.6 / +5.3 | 189 min | 51edbfe | pass |
-| eu_det | full | 17,868 | 2,076.4 | +131.0 / +47.4 | +565.9 / +18.3 | 32 min | f062017 | pass |
+| eu_det | full | 18,588 | 2,144.4 | +119.7 / +41.3 | +532.8 / +18.8 | 34 min | a63cc7e | pass |
 | eu_ang | full | 29,481 | 3,367.7 | +345.5 / +60.8 | +698.9 / +17.0 | 26 min | 414a05c | pass |
 | eu_cm | full | 14,353 | 1,541.2 | +200.2 / +38.6 | +634.5 / +17.3 | 141 min | 7ac0465 | pass |
 | eu_dar | full | 4,830 | 521.1 | +565.1 / +27.7 | +866.4 / +18.5 | 29 min | 24e283d | pass |
@@ -353,7 +353,7 @@ their run times are the sums of the pieces.
 | eu_fft_delay32 | 512 points | 678 | 42.7 | +534.9 / +26.7 | +745.7 / +15.9 | 6 min | a3fb3f6 | pass |
 | eu_fft_delay64 | 512 points | 796 | 44.3 | +517.2 / +18.8 | +740.2 / +16.7 | 5 min | a3fb3f6 | pass |
 | eu_fft_delay128 | 512 points | 805 | 45.0 | +524.7 / +35.1 | +738.4 / +18.3 | 6 min | a3fb3f6 | pass |
-| eu_fft_dcw | 512 points | 7,561 | 830.3 | +455.6 / +34.5 | +712.0 / +17.2 | 28 min | 82adbdc | pass |
+| eu_fft_dcw | 512 points | 8,286 | 939.6 | +102.2 / +24.1 | +545.6 / +4.4 | 21 min | ad07655 | pass |
 
 The runs at commits 82adbdc, a3fb3f6, 27af0d9, de9deec, be3bf94, b6e840b,
 7ac0465 and f81f6ff and the eu_ct run used hold_budget.tcl. The runs at 51edbfe and bbac941 came before it, and
@@ -375,8 +375,13 @@ the first by the out-of-memory kill and the second by hand at -651.8 ps of WC
 setup slack, on paths from the enter_lead_i input straight to the
 enter_lead_rank_o output. That path does not exist in eu_top, where the list
 is fed from the register c_enter_lead_q and feeds eu_cfe_rank, so the eu_cfe
-run replaces them. The eu_job and eu_det runs at f062017 ran on one and two threads
-and peaked at 3.0 and 4.9 GB.
+run replaces them. The eu_job, eu_det and eu_fft_dcw runs of the block-floating-point RTL ran
+on two threads each, side by side, and peaked at 5.5, 5.2 and 3.8 GB. eu_job
+and eu_det were laid out at a63cc7e, whose eu_job and eu_det are those of
+the current RTL. The worst WC setup path of eu_fft_dcw runs from the
+dc_bfp_i input to the busy_next_o output, through the choice between
+samples and block words. In eu_fft both ends are registers (the shadow
+configuration and eu_fft's registered busy).
 
 eu_nci's RTL changed after its passing run at commit be3bf94, for the loan
 of all 32 banks and the flush of its bank masks. Its run of the current RTL
@@ -444,9 +449,8 @@ gained the EU_REFMAX32 branch at b6e840b, which leaves the default sizes as
 they were, so the runs before it keep their RTL. eu_ang's run at 414a05c,
 on four threads beside the test suite and a two-core `.ci/run`, peaked at
 8.5 GB. rtl/eu_pkg.sv gained the one-bit field dc_bfp of cfg_t after the
-runs in the table, which eu_ang, eu_job and eu_det do not read apart from
-eu_det's gather address, so eu_job and eu_ang keep their RTL, and eu_det
-changed for the block-floating-point cube after its run.
+runs in the table at 414a05c and before, which eu_ang does not read, so
+eu_ang keeps its RTL.
 rtl/eu_pkg.sv gained the angle fields of cfg_t after the runs at 51edbfe,
 bbac941, a3fb3f6 and 82adbdc. The units laid out there have the same flop
 counts in make synth as before that change, and they were not laid out
