@@ -11,15 +11,38 @@ import subprocess
 import sys
 import tempfile
 
-UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "thr", "pk", "det", "ang", "cm", "dar"]
+UNITS = ["job", "rd", "wr", "ct", "fft", "nci", "cfe", "thr", "pk", "det", "ang", "cm", "dar", "bfp",
+         "dcw", "gat"]
+
+# The block-floating-point cube has no folder of its own. Its lines are taken
+# out of the files that hold them as three units: the word's encode and decode
+# functions (bfp), the Doppler-cube writer's block words and lane registers
+# with the statements that size a half-line by DC_BFP (dcw), and eu_det's
+# gather element, bin parity and decode (gat). An empty rule takes the file.
+FEATURE_LINES = {
+    "bfp": {"rtl/common/eu_bfp_pkg.sv": {}},
+    "dcw": {
+        "rtl/fft/eu_fft_dcw.sv": {
+            "sections": ("Block words", "Lane registers"),
+            "targets": ("half_beats", "half_bytes_q", "beat_end"),
+        },
+    },
+    "gat": {
+        "rtl/det/eu_det.sv": {"names": ("element", "snap_odd")},
+        "rtl/det/eu_det_bfp.sv": {},
+    },
+}
 
 # Rows per unit. The first draw took three from each of the ten units of
-# release 1.0, and the four each of eu_ang, eu_cm and eu_dar were added by
-# later draws.
+# release 1.0, and the four each of eu_ang, eu_cm and eu_dar and the four of
+# the block-floating-point cube were added by later draws.
 SHARE = {unit: 3 for unit in UNITS}
 SHARE["ang"] = 4
 SHARE["cm"] = 4
 SHARE["dar"] = 4
+SHARE["bfp"] = 1
+SHARE["dcw"] = 2
+SHARE["gat"] = 1
 PER_CLASS = sum(SHARE.values()) // 2
 
 UNIT_TEST = {
@@ -36,6 +59,9 @@ UNIT_TEST = {
     "ang": "tb_ang",
     "cm": "tb_cm",
     "dar": "tb_dar",
+    "bfp": "tb_bfp",
+    "dcw": "tb_fft",
+    "gat": "top_bfp_snap",
 }
 
 # Fault operators, in this fixed order
@@ -384,6 +410,35 @@ def statement_heads(path):
     return heads
 
 
+def section_titles(path):
+    titles = {}
+    title = ""
+    lines = open(path).read().split("\n")
+    for number, raw in enumerate(lines, start=1):
+        if number + 1 < len(lines) and all(
+            re.fullmatch(r"//\s*=+", lines[index].strip()) for index in (number - 1, number + 1)
+        ):
+            title = lines[number].strip()[2:].strip()
+        titles[number] = title
+    return titles
+
+
+def feature_unit(path, number, raw, head, titles):
+    for unit, files in FEATURE_LINES.items():
+        if path not in files:
+            continue
+        rule = files[path]
+        if not rule or titles.get(number) in rule.get("sections", ()):
+            return unit
+        code = strip_comment(raw)
+        target = re.match(r"\s*(assign\s+)?([\w$]+)", head or code)
+        if target and target.group(2) in rule.get("targets", ()):
+            return unit
+        if any(re.search(rf"\b{name}\b", code) for name in rule.get("names", ())):
+            return unit
+    return None
+
+
 # =============================================================================
 # Draw
 # =============================================================================
@@ -423,18 +478,26 @@ def main():
         existing = [row for row in existing if row[0] != "id"]
     taken = {(row[2], row[3]) for row in existing}
 
-    # all code lines of the units
+    # all code lines of the units, those of the feature units last
     candidates = []
+    feature_candidates = []
     sources = {}
-    for unit in UNITS:
-        for name in sorted(os.listdir(os.path.join(args.root, "rtl", unit))):
-            if not name.endswith(".sv") or name.endswith("_pkg.sv"):
-                continue
-            path = f"rtl/{unit}/{name}"
-            heads = statement_heads(os.path.join(args.root, path))
-            for number, raw in candidate_lines(os.path.join(args.root, path)):
-                sources[(path, str(number))] = (unit, raw, heads.get(number))
-                candidates.append(f"{path}:{number}")
+    paths = [
+        (unit, f"rtl/{unit}/{name}")
+        for unit in UNITS if unit not in FEATURE_LINES
+        for name in sorted(os.listdir(os.path.join(args.root, "rtl", unit)))
+        if name.endswith(".sv") and not name.endswith("_pkg.sv")
+    ]
+    listed = {path for _, path in paths}
+    paths += [(unit, path) for unit, files in FEATURE_LINES.items() for path in files if path not in listed]
+    for unit, path in paths:
+        heads = statement_heads(os.path.join(args.root, path))
+        titles = section_titles(os.path.join(args.root, path))
+        for number, raw in candidate_lines(os.path.join(args.root, path)):
+            owner = feature_unit(path, number, raw, heads.get(number), titles) or unit
+            sources[(path, str(number))] = (owner, raw, heads.get(number))
+            (feature_candidates if owner in FEATURE_LINES else candidates).append(f"{path}:{number}")
+    candidates += feature_candidates
 
     digest = hashlib.sha256(
         "".join(f"{entry}:{sources[tuple(entry.rsplit(':', 1))][1]}\n" for entry in candidates).encode()
@@ -457,21 +520,43 @@ def main():
     for row in existing:
         unit_count[row[1]] += 1
         class_count[row[4]] += 1
+    faults = {}
+    offers = {unit: set() for unit in UNITS}
+    for entry in shuffled:
+        path, number = entry.rsplit(":", 1)
+        unit, raw, head = sources[(path, number)]
+        code = strip_comment(raw).strip()
+        picked = pick_operator(path, number, code)
+        if picked is not None and (path, number) not in taken:
+            faults[entry] = picked + (classify(code, head),)
+            offers[unit].add(faults[entry][2])
+
+    # Some units offer one class only (eu_bfp_pkg and eu_det's gather lines
+    # are all data), so a row is taken only if the units still open can then
+    # fill both classes.
+    def fits(unit, kind):
+        for wanted in class_count:
+            left = PER_CLASS - class_count[wanted] - (kind == wanted)
+            owed = sum(
+                SHARE[other] - unit_count[other] - (other == unit)
+                for other in UNITS
+                if offers[other] == {wanted}
+            )
+            if owed > left:
+                return False
+        return True
+
     rows = []
     for entry in shuffled:
         path, number = entry.rsplit(":", 1)
-        if (path, number) in taken:
+        if entry not in faults:
             continue
         unit, raw, head = sources[(path, number)]
         if unit_count[unit] >= SHARE[unit]:
             continue
         code = strip_comment(raw).strip()
-        picked = pick_operator(path, number, code)
-        if picked is None:
-            continue
-        operator, new_code = picked
-        kind = classify(code, head)
-        if class_count[kind] >= PER_CLASS:
+        operator, new_code, kind = faults[entry]
+        if class_count[kind] >= PER_CLASS or not fits(unit, kind):
             continue
         comment = raw.strip()[len(code):]
         unit_count[unit] += 1
