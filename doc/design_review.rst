@@ -540,7 +540,9 @@ exponent code), by top_bfp_d32 to top_bfp_d512 (the Doppler cube at every D
 against the model) and by the proofs bfp_expo, bfp_round, bfp_exact and
 bfp_decode of make formal (the exponent, the rounding and its error, the
 round trip of 7-bit values and the decode of every 32-bit word, for every
-input). The findings are listed below. Every test named
+input). Mutant M46 (the exponent search of the encoder) is killed by
+tb_bfp, and M47 and M48 (the writer's lane registers) by tb_fft. The
+findings are listed below. Every test named
 in the table passes, apart from the angle figure of bfp_quality, and the
 feature's growth in make synth is above its budget. Both are listed among
 the README's known issues.
@@ -586,7 +588,9 @@ the README's known issues.
        snapshots only (specification section 17.5).
      - top_bfp_mismatch (a range-only job with DC_BFP opposite to that of
        the cube's writer, snapshots and completion against the model),
-       top_bfp_mismatch_err (an error response on such a gather)
+       top_bfp_mismatch_err (an error response on such a gather), and
+       mutant M49 (the DC_BFP choice of the gather element inverted),
+       killed in top_bfp_snap
    * - 40
      - With SNAP_EN and without ANG_EN the snapshot hold is not used, so a
        decoder placed in front of the hold would let the gathered beats go

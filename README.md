@@ -127,7 +127,7 @@ only the files its fault changes. The targets are listed below.
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
 | formal | 30 SymbiYosys tasks: proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci, the borrowers' requests where they meet on eu_nci's loan port, the bank loans of eu_ang and eu_cm, the registered bank requests of eu_nci, the bank addressing of eu_ang's engine, eu_cm's prefetch queue and map writer (word order and data, credits, bank meetings), the routing of every beat of eu_det's shared gather client, the encode of every block of four 16-bit values and the decode of every 32-bit word of the block-floating-point cube (bfp_expo, bfp_round, bfp_exact, bfp_decode), bounded checks of eu_dar's results and record accounting, and a cover of a flush in mid-record within that bound, each with its run time against its 1,200-s limit in the summary |
-| mutants | 42 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0 and four each in eu_ang, eu_cm and eu_dar, each killed by its test or proved equivalent, at most two waived |
+| mutants | 46 one-line faults (dv/mutants/mutants.tsv), three in each unit of release 1.0, four each in eu_ang, eu_cm and eu_dar, and four in the block-floating-point cube (one in the word functions, two in the Doppler-cube writer's packing and one in eu_det's gather), each killed by its test or proved equivalent, at most two waived |
 
 ## Measured results
 
@@ -486,7 +486,7 @@ weaknesses that a user should know of.
 | Area of the block-floating-point cube | make synth grows by 295.7 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,770.0 µm² with it). The first form, with one encoder per half-line stream, grew by 308.3 µm² (38,782.6 µm²). The current form shares one encoder between the two streams inside the Doppler-cube writer, which takes one exponent search and four rounders out and adds a 64-bit input multiplexer and three flops. `make synth SYNTH_TOP=eu_fft_dcw` gives 769.4 µm² for the writer with it, against 693.7 µm² for the writer and 68.9 µm² for each encoder before. In the make synth of the whole block eu_fft nonetheless came out 50.3 µm² larger than with two encoders (9,101.9 against 9,051.6 µm²), and `make synth SYNTH_TOP=eu_fft` gave 9,122.0 against 9,066.9 µm², while eu_cfe, whose RTL did not change, moved by -76.3 µm². The spread of synthesis between runs is as large as the saving, so the growth is measured only as the difference of the two make synth totals. eu_det's four lane decoders (83.0 µm² in `make synth SYNTH_TOP=eu_det_bfp`) were left as they are, because each beat of the snapshot buffer can be written out in one cycle. These are the two attempts the project allows, so 295.7 µm² stands as the best figure. |
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test. Each property fails on its planted faults F45 to F49 in `make formal-faults`, and the simulation copies were not run against the planted faults. eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice (its own row) and the result-order proof is bounded. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
-| CI time | `.ci/run` on a clean clone with an empty HOME took 45 min 0 s on two cores (taskset to cores 0 and 1, with a layout and other builds on the other six) at commit de25452, the RTL with ambiguity resolution and its closure tests, against the limit of 80 minutes. Its mutant step reported 1,207 CPU seconds. The block-floating-point tests came after that run. At commit bc03af9, with them, `.ci/run` took 22 min 56 s with eight jobs on an otherwise idle machine and passed, and it has not been timed there on two cores. |
+| CI time | `.ci/run` on a clean clone with an empty HOME took 45 min 0 s on two cores (taskset to cores 0 and 1, with a layout and other builds on the other six) at commit de25452, the RTL with ambiguity resolution and its closure tests, against the limit of 80 minutes. Its mutant step reported 1,207 CPU seconds. The block-floating-point tests came after that run. At commit bc03af9, with them, `.ci/run` took 22 min 56 s with eight jobs on an otherwise idle machine and passed, and it has not been timed there on two cores. Mutants M46 to M49 came after both runs. Their builds and runs, with the new baselines of tb_bfp and top_bfp_snap, took 933 CPU seconds when they were run on their own. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
@@ -509,4 +509,4 @@ weaknesses that a user should know of.
 | Formal assumptions of the gather client and eu_dar | share_route assumes that no beat of a command taken before a flush arrives after it, because eu_job holds the flush until eu_rd is idle and eu_rd drops read data meanwhile. dar_order and dar_issue assume one job's configuration from reset and exactly one beat per command, as eu_rd gathers up to three cells into one beat. The shared gather client's checker (dv/formal/eu_det_share_sva.sv) is bound in every top-level test but not in tb_dar, which drives eu_dar alone without eu_det_share. The planted faults F45 to F49 (`make formal-faults`) show each property failing: F45 and F46 in eu_det_share by share_route_bmc, a 40-cycle run without the lemma, and F47 to F49 in eu_dar by dar_order and dar_issue, F49 being a beat that arrives in a flush and is scored after it. In one run beside other jobs, dar_order took 93 s, dar_issue 413 s, dar_reach 6 s and share_route 4 s. |
 | Formal scope of the block word | bfp_expo, bfp_round, bfp_exact and bfp_decode prove bfp_encode and bfp_decode of eu_bfp_pkg as the Doppler-cube writer and eu_det_bfp call them, for every block of four 16-bit values and every 32-bit word (microarchitecture, section 10.7). They do not cover the encoder's even-bin registers or the decoder's lanes and parity, which tb_fft and the top_bfp tests check against the model. The concurrent form of the same properties runs in tb_bfp only and is not bound in the top-level tests. Each proof took 2 s or less. Each property fails on its planted faults F50 to F56 (`make formal-faults FAULTS="F50 F51 F52 F53 F54 F55 F56"`), and the concurrent form was tried on the faults of the rounding tie and of the code clamp only. |
 | Angle engine rate | The engine issues the butterflies of its last azimuth stage every other cycle, so that two squaring multipliers suffice, and its power sweep does not overlap the next record's transform. A 4 x 128 grid therefore takes about 2,220 cycles per record (`make tb_ang_eng`). At a fixed read latency of 120 the engine, not the gather, bounds the range pass (+34.2%). The 10% target holds with the requirements' memory model. |
-| Mutant runs | A mutant's test stops at its first failed check or assertion, so a test that fails and would then hang counts as a kill. No mutant of the table does this. tb_cm's own checks count errors and print TEST FAILED only at the end, so a mutant caught by them (M39) runs the whole of tb_cm, about 19 s more than one caught by an RTL assertion. |
+| Mutant runs | A mutant's test stops at its first failed check or assertion, so a test that fails and would then hang counts as a kill. No mutant of the table does this. tb_cm's own checks count errors and print TEST FAILED only at the end, so a mutant caught by them (M39) runs the whole of tb_cm, about 19 s more than one caught by an RTL assertion. tb_fft and tb_bfp also report their mismatches at the end, but each runs in about a second (M46 to M48). M49 is the first row whose test is a top-level test (top_bfp_snap), so make mutants builds the top-level testbench twice, for the mutant and for its baseline. With one compile job on a loaded machine the baseline took 447 CPU seconds and the mutant 412, because the compiler cache saves little when eu_det changes. |
