@@ -467,11 +467,12 @@ combinational cell models and the flops started from random state.
 syn/gate/flop_check.py first checks that every flop type of the netlist has
 a model. The build took 27 minutes on the loaded machine, with a peak of 5.9 GB.
 make gate_x and make gate_sim passed on the make synth netlist of the
-current RTL, with the block-floating-point cube (a gate_sim build of 22
-minutes beside the test suite, peaking at 6.1 GB), and on that of commit
-68edd5d (30 minutes, 6.1 GB). make gate_x passed before on the netlists of
-f81f6ff and 81eb8ab, and make gate_sim on those of f81f6ff, 67112a8,
-27af0d9 and 263e95a. Only top_ca_small at seed 1 has run on a netlist,
+current RTL, with the shared block-floating-point encoder (commit ad07655,
+26 minutes for both beside three layouts), on that of a63cc7e, with one
+encoder per stream (a gate_sim build of 22 minutes beside the test suite,
+peaking at 6.1 GB), and on that of commit 68edd5d (30 minutes, 6.1 GB).
+make gate_x passed before on the netlists of f81f6ff and 81eb8ab, and make
+gate_sim on those of f81f6ff, 67112a8, 27af0d9 and 263e95a. Only top_ca_small at seed 1 has run on a netlist,
 without the bound checkers or coverage, and with two-state flop models.
 
 ## Known issues
