@@ -1434,7 +1434,8 @@ static const case_entry_t cases[] = {
     {"perf_bfp_aligned", case_perf_bfp_aligned},
     {"perf_bfp_unaligned", case_perf_bfp_unaligned},
     {"dar_abort_states", case_dar_abort_states}, {"dar_abort_ahead", case_dar_abort_ahead},
-    {"dar_err_states", case_dar_err_states}, {"dar_fetch_err", case_dar_fetch_err}};
+    {"dar_err_states", case_dar_err_states}, {"dar_fetch_err", case_dar_fetch_err},
+    {"bfp_dar_beats", case_bfp_dar_beats}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

@@ -530,6 +530,40 @@ static void case_bfp_dar(void) {
   bfp_post_on();
 }
 
+/* One channel, so that a snapshot is one gather read and its beat can meet a
+ * DAR beat in the next cycle. Records at k = 0 open with a DAR command of one
+ * cell, bin D_A - 1 of the wrapped window, so a snapshot beat can also be
+ * followed at once by a DAR beat. */
+static void case_bfp_dar_beats(void) {
+  static const int folds[4] = {-2, -1, 0, 1};
+  unsigned         ranges[64];
+  dar_reset();
+  bfp_reset();
+  new_ring_sized(0, 4, EU_DESC_SIZE_LARGE);
+
+  dar_pair_t p = dar_pair(7, 5, 2, 23552, 80, 40, 0.02, 1);
+  p.b.dc_bfp   = 1;
+  p.b.snap_en  = 1;
+  fill_dc(&p.b);
+  dar_pair_add(&p, 32, "DAR_EN and DC_BFP with SNAP_EN, one channel");
+  B.parity[p.jb] = 1;
+
+  dar_ranges(80, 120, ranges, 64);
+  for (unsigned t = 0; t < 32; t++) {
+    int ks = t < 16 ? 0 : (int)pick(32) - 16;
+    dar_target(p.jb, &p.b, &p.a, ks, folds[pick(4)], (int)pick(3) - 1, ranges[t],
+               200000u + pick(800000));
+  }
+
+  dar_want_t *w = dar_want(p.jb);
+  w->min_hit    = 32;
+  w->min_fold   = 8;
+  set_knob("rd_lat_min", 20);
+  set_knob("rd_lat_max", 200);
+  S.post = post_dar;
+  bfp_post_on();
+}
+
 /* Range-only job with angles on a grid, its cells in the compressed cube */
 static eu_desc_t bfp_grid_job(unsigned chan, unsigned a_log2, unsigned rows, unsigned e_log2,
                               unsigned rs, unsigned targets, unsigned slots, eu_grid_t *grid) {

@@ -274,8 +274,8 @@ perf_dar: top_dar_perf
 # clipped mantissas, each job compared with the model. make list-bfp-tests
 # names them.
 TOP_BFP_TESTS := bfp_d32 bfp_d64 bfp_d128 bfp_d256 bfp_d512 bfp_snap bfp_ang bfp_snap_ang \
-                 bfp_dar bfp_cm bfp_chain bfp_mismatch bfp_mismatch_err bfp_slices \
-                 bfp_abort_sweep bfp_err_sweep bfp_reset bfp_fft_sat
+                 bfp_dar bfp_dar_beats bfp_cm bfp_chain bfp_mismatch bfp_mismatch_err \
+                 bfp_slices bfp_abort_sweep bfp_err_sweep bfp_reset bfp_fft_sat
 
 # FFT input rate with DC_BFP on the 256 x 128 x 16 job (at least 90%), and its
 # Doppler-cube write bytes against the same job without DC_BFP (exactly half)
