@@ -542,7 +542,10 @@ bfp_decode of make formal (the exponent, the rounding and its error, the
 round trip of 7-bit values and the decode of every 32-bit word, for every
 input). Mutant M46 (the exponent search of the encoder) is killed by
 tb_bfp, and M47 and M48 (the writer's lane registers) by tb_fft. The
-findings are listed below. Every test named
+cover points of eu_bfp_cov show every exponent from 0 to 9, a clipped
+mantissa and the first and last block of a half-line in the words of each
+half-line stream of the shared encoder, all hit by the block-floating-point
+tests. The findings are listed below. Every test named
 in the table passes, apart from the angle figure of bfp_quality, and the
 feature's growth in make synth is above its budget. Both are listed among
 the README's known issues.
@@ -607,7 +610,11 @@ the README's known issues.
      - top_bfp_snap (SNAP_EN alone), top_bfp_ang (ANG_EN alone),
        top_bfp_snap_ang (both), top_bfp_dar (with DAR_EN), records at odd
        and even bins against the model, and eu_det's parity and decode
-       assertions
+       assertions. The cover points of eu_bfp_cov for the decode of an even
+       and an odd bin, with SNAP_EN alone and with ANG_EN, are hit by these
+       tests. top_bfp_dar_beats (one channel) hits a DAR beat and a
+       snapshot beat in consecutive cycles at the shared gather client, in
+       both orders
    * - 41
      - With the block at 38,598.8 µm², the plan's 300 µm² for the feature
        left 1,101 µm² below the 40,000-µm² limit as a reserve for ECC. That

@@ -173,7 +173,7 @@ fixed seeds.
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlist of the current RTL, and before it those of 68edd5d, 81eb8ab and f81f6ff) | `make gate_x` |
 | top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of the current RTL and on that of 68edd5d (ambiguity resolution before eu_ang's smaller rotation product) | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 4,380 of 4,393 lines, 98.9% of branches | `make coverage` |
-| Test-plan cover points | every point hit | 347 of 347, one of them excluded with its reason | `make coverage` |
+| Test-plan cover points | every point hit | 347 of 347, one of them excluded with its reason, before the 35 points of the block-floating-point cube, which were hit in a run of their own tests (see below) | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1, every other process moved to the other six), clean clone, empty HOME | at most 80 min (CI limit) | 68 min 24 s, passed, at commit 371fe7c, before ambiguity resolution; not timed at the current commit | `.ci/run` |
 | `.ci/run` with all eight cores' jobs, clean clone, empty HOME, idle machine | about 30 min, the requirements' aim for CI | 22 min 56 s, passed, at commit bc03af9 (35 min 15 s at 478da31 beside a layout) | `.ci/run` |
@@ -199,6 +199,51 @@ unreachable default of eu_dar_cmd's walk, came after the table was measured.
 | eu_ang | 98.4% | 97.8% |
 | eu_dar | 99.5% | 99.6% |
 | common | 100.0% | 99.1% |
+
+The block-floating-point cube has 35 cover points of its own in
+dv/coverage/eu_bfp_cov.sv, bound at eu_top. The shared encoder of the
+Doppler-cube writer forms the lower stream's word with its odd bin and the
+upper stream's word one cycle later, and each stream has a point for every
+exponent from 0 to 9, for a clipped mantissa (a value that rounds past 63
+at its exponent) and for the first and last block of its half-line. The
+gather has points for the decode of an even and an odd bin with SNAP_EN
+alone and with ANG_EN, and for a DAR beat and a snapshot beat in
+consecutive cycles at eu_det's shared gather client with DC_BFP, in both
+orders. The last three points take an abort, any data error response and an
+error response to a Doppler-cube burst while the writer holds compressed
+beats in its buffer or at its output or has a command open. The clip point
+also carries an assertion that every clipped value is written as 63.
+
+These points were measured on the 20 block-floating-point tests and the four
+top_random rings, run on the default COVERAGE=1 build and merged by
+dv/coverage/cov_report.py. Every point was hit, by the tests below. The rings
+top_ang_random, top_cm_random and top_dar_random never set DC_BFP and hit
+none of them. The subset alone gives eu_rd 88.8% of its branches, below the
+limit, because it leaves out most of the suite, so the per-unit table above
+still comes from the whole suite. `make coverage` has not been run with
+these points.
+
+| Cover points | Tests that hit them |
+|---|---|
+| Exponents 0 to 2, both streams, and the first and last blocks | every test that writes a compressed cube (top_bfp_* apart from top_bfp_dar_beats, top_perf_bfp_*, top_random_1 to 4) |
+| Exponents 3 to 7, both streams | at least 17 of the same tests each |
+| Exponent 8, lower and upper stream | top_bfp_d32, top_bfp_d64, top_random_1 and 3, and top_random_2 and 4 in the lower stream |
+| Exponent 9, lower and upper stream | top_bfp_d32 (the full-scale job without stage halving), top_random_1 and 3, and top_random_4 in the lower stream |
+| Clipped mantissa, lower and upper stream | every test that writes a compressed cube |
+| Decode of an even and of an odd bin, SNAP_EN alone | top_bfp_d32 to top_bfp_d512, top_bfp_snap, top_bfp_dar, top_bfp_dar_beats, top_bfp_cm, top_bfp_chain, top_bfp_mismatch_err, top_bfp_slices, top_bfp_abort_sweep, top_bfp_err_sweep, top_bfp_reset, top_random_1 to 4 |
+| Decode of an even and of an odd bin, ANG_EN | top_bfp_ang, top_bfp_snap_ang, top_bfp_dar, top_bfp_cm, top_bfp_chain, top_bfp_mismatch |
+| DAR beat then snapshot beat, snapshot beat then DAR beat | top_bfp_dar_beats (23 and 7 times) |
+| Abort while the writer holds compressed writes | top_bfp_abort_sweep (once) |
+| Data error response while the writer holds compressed writes | top_bfp_err_sweep (3 times), top_random_3 (once) |
+| Error response to a compressed Doppler-cube burst while the writer holds more | top_bfp_err_sweep (3 times) |
+
+eu_rd packs the elements of one gather command into 128-bit beats, so a
+snapshot beat of C channels needs min(C, 4) reads and can follow a DAR beat
+in the next cycle only at C = 1. top_bfp_dar_beats therefore runs a DAR job
+of one channel with DC_BFP and SNAP_EN, with 16 of its 32 records at
+Doppler bin 0, whose first DAR command is the single cell at bin D_A - 1 of
+the wrapped window. The abort point is hit once, by one placement of the
+sweep.
 
 Every row comes from the current RTL unless it names a commit. The rows of
 the test command's targets come from the eight-core `.ci/run` at commit
