@@ -214,7 +214,7 @@ error response to a Doppler-cube burst while the writer holds compressed
 beats in its buffer or at its output or has a command open. The clip point
 also carries an assertion that every clipped value is written as 63.
 
-These points were measured on the 20 block-floating-point tests and the four
+These points were measured on the 21 block-floating-point tests and the four
 top_random rings, run on the default COVERAGE=1 build and merged by
 dv/coverage/cov_report.py. Every point was hit, by the tests below. The rings
 top_ang_random, top_cm_random and top_dar_random never set DC_BFP and hit
@@ -227,12 +227,12 @@ these points.
 |---|---|
 | Exponents 0 to 2, both streams, and the first and last blocks | every test that writes a compressed cube (top_bfp_* apart from top_bfp_dar_beats, top_perf_bfp_*, top_random_1 to 4) |
 | Exponents 3 to 7, both streams | at least 17 of the same tests each |
-| Exponent 8, lower and upper stream | top_bfp_d32, top_bfp_d64, top_random_1 and 3, and top_random_2 and 4 in the lower stream |
-| Exponent 9, lower and upper stream | top_bfp_d32 (the full-scale job without stage halving), top_random_1 and 3, and top_random_4 in the lower stream |
+| Exponent 8, lower and upper stream | top_bfp_d32, top_bfp_d64, top_bfp_fft_sat, top_random_1 and 3, and top_random_2 and 4 in the lower stream |
+| Exponent 9, lower and upper stream | top_bfp_d32 (the full-scale job without stage halving), top_bfp_fft_sat, top_random_1 and 3, and top_random_4 in the lower stream |
 | Clipped mantissa, lower and upper stream | every test that writes a compressed cube |
 | Decode of an even and of an odd bin, SNAP_EN alone | top_bfp_d32 to top_bfp_d512, top_bfp_snap, top_bfp_dar, top_bfp_dar_beats, top_bfp_cm, top_bfp_chain, top_bfp_mismatch_err, top_bfp_slices, top_bfp_abort_sweep, top_bfp_err_sweep, top_bfp_reset, top_random_1 to 4 |
 | Decode of an even and of an odd bin, ANG_EN | top_bfp_ang, top_bfp_snap_ang, top_bfp_dar, top_bfp_cm, top_bfp_chain, top_bfp_mismatch |
-| DAR beat then snapshot beat, snapshot beat then DAR beat | top_bfp_dar_beats (23 and 7 times) |
+| DAR beat then snapshot beat, snapshot beat then DAR beat | top_bfp_dar_beats (21 and 6 times) |
 | Abort while the writer holds compressed writes | top_bfp_abort_sweep (once) |
 | Data error response while the writer holds compressed writes | top_bfp_err_sweep (3 times), top_random_3 (once) |
 | Error response to a compressed Doppler-cube burst while the writer holds more | top_bfp_err_sweep (3 times) |
