@@ -62,6 +62,11 @@ pnr_floorplan = $(if $(PNR_UTILIZATION_$1),CORE_UTILIZATION=$(PNR_UTILIZATION_$1
 PNR_UTILIZATION_eu_fft_delay64  := 15
 PNR_UTILIZATION_eu_fft_delay128 := 15
 
+# eu_fft whole in the reduced build routed with no overflow at the default
+# density, but the incremental global route after timing repair then stopped
+# on congestion (GRT-0232), so its cells are spread further.
+PNR_DENSITY_eu_fft := 0.50
+
 # eu_cm has 2,574 ports, mostly its bank request and read ports, and the core
 # that 40 percent gives has a perimeter of 240 um, where they need 247 um.
 PNR_UTILIZATION_eu_cm := 30
