@@ -172,16 +172,16 @@ fixed seeds.
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +344.5 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlist of the current RTL, and before it those of 68edd5d, 81eb8ab and f81f6ff) | `make gate_x` |
 | top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of the current RTL and on that of 68edd5d (ambiguity resolution before eu_ang's smaller rotation product) | `make gate_sim` |
-| Line and branch coverage of rtl/ | at least 90% each | 4,380 of 4,393 lines, 98.9% of branches | `make coverage` |
-| Test-plan cover points | every point hit | 347 of 347, one of them excluded with its reason, before the 35 points of the block-floating-point cube, which were hit in a run of their own tests (see below) | `make coverage` |
+| Line and branch coverage of rtl/ | at least 90% each | 4,432 of 4,444 lines, 98.8% of branches | `make coverage` |
+| Test-plan cover points | every point hit | 422 of 422, the 35 of the block-floating-point cube among them, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
-| `.ci/run` on two cores (taskset -c 0,1, every other process moved to the other six), clean clone, empty HOME | at most 80 min (CI limit) | 68 min 24 s, passed, at commit 371fe7c, before ambiguity resolution; not timed at the current commit | `.ci/run` |
+| `.ci/run` on two cores (taskset -c 0,1, every other process moved to the other six), clean clone, empty HOME | at most 80 min (CI limit) | 68 min 24 s, passed, at commit 371fe7c, before ambiguity resolution | `.ci/run` |
 | `.ci/run` with all eight cores' jobs, clean clone, empty HOME, idle machine | about 30 min, the requirements' aim for CI | 22 min 56 s, passed, at commit bc03af9 (35 min 15 s at 478da31 beside a layout) | `.ci/run` |
-| `.ci/run` on two cores (taskset), clean clone, empty HOME | at most 80 min, the CI limit | 45 min 0 s, passed, at commit de25452, before the block-floating-point tests | `.ci/run` |
+| `.ci/run` on two cores (taskset), clean clone, empty HOME | at most 80 min, the CI limit | 65 min 18 s, passed, at commit ba6e065, the current code, with 2 min 52 s of it paused (see the known issues) | `.ci/run` |
 
-Coverage by unit, from the whole test suite (`make coverage`), is listed below. Six
-exclusions, each with its reason, are in dv/coverage/exclusions.tsv. The sixth, the
-unreachable default of eu_dar_cmd's walk, came after the table was measured.
+Coverage by unit, from the whole test suite (`make coverage` in the two-core
+`.ci/run` of commit ba6e065), is listed below. Six exclusions, each with its
+reason, are in dv/coverage/exclusions.tsv.
 
 | Unit | Lines | Branches |
 |---|---|---|
@@ -195,9 +195,9 @@ unreachable default of eu_dar_cmd's walk, came after the table was measured.
 | eu_cm | 100.0% | 100.0% |
 | eu_thr | 100.0% | 100.0% |
 | eu_pk | 100.0% | 100.0% |
-| eu_det | 100.0% | 99.6% |
+| eu_det | 100.0% | 98.3% |
 | eu_ang | 98.4% | 97.8% |
-| eu_dar | 99.5% | 99.6% |
+| eu_dar | 100.0% | 100.0% |
 | common | 100.0% | 99.1% |
 
 The block-floating-point cube has 35 cover points of its own in
@@ -220,8 +220,8 @@ dv/coverage/cov_report.py. Every point was hit, by the tests below. The rings
 top_ang_random, top_cm_random and top_dar_random never set DC_BFP and hit
 none of them. The subset alone gives eu_rd 88.8% of its branches, below the
 limit, because it leaves out most of the suite, so the per-unit table above
-still comes from the whole suite. `make coverage` has not been run with
-these points.
+comes from the whole suite. `make coverage` over the whole suite, in the
+two-core `.ci/run` of commit ba6e065, found every one of them hit.
 
 | Cover points | Tests that hit them |
 |---|---|
@@ -532,7 +532,7 @@ weaknesses that a user should know of.
 | Area of the block-floating-point cube | make synth grows by 295.7 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,770.0 µm² with it). The first form, with one encoder per half-line stream, grew by 308.3 µm² (38,782.6 µm²). The current form shares one encoder between the two streams inside the Doppler-cube writer, which takes one exponent search and four rounders out and adds a 64-bit input multiplexer and three flops. `make synth SYNTH_TOP=eu_fft_dcw` gives 769.4 µm² for the writer with it, against 693.7 µm² for the writer and 68.9 µm² for each encoder before. In the make synth of the whole block eu_fft nonetheless came out 50.3 µm² larger than with two encoders (9,101.9 against 9,051.6 µm²), and `make synth SYNTH_TOP=eu_fft` gave 9,122.0 against 9,066.9 µm², while eu_cfe, whose RTL did not change, moved by -76.3 µm². The spread of synthesis between runs is as large as the saving, so the growth is measured only as the difference of the two make synth totals. eu_det's four lane decoders (83.0 µm² in `make synth SYNTH_TOP=eu_det_bfp`) were left as they are, because each beat of the snapshot buffer can be written out in one cycle. These are the two attempts the project allows, so 295.7 µm² stands as the best figure. |
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test. Each property fails on its planted faults F45 to F49 in `make formal-faults`, and the simulation copies were not run against the planted faults. eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice (its own row) and the result-order proof is bounded. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
-| CI time | `.ci/run` on a clean clone with an empty HOME took 45 min 0 s on two cores (taskset to cores 0 and 1, with a layout and other builds on the other six) at commit de25452, the RTL with ambiguity resolution and its closure tests, against the limit of 80 minutes. Its mutant step reported 1,207 CPU seconds. The block-floating-point tests came after that run. At commit bc03af9, with them, `.ci/run` took 22 min 56 s with eight jobs on an otherwise idle machine and passed, and it has not been timed there on two cores. Mutants M46 to M49 came after both runs. Their builds and runs, with the new baselines of tb_bfp and top_bfp_snap, took 933 CPU seconds when they were run on their own. |
+| CI time | `.ci/run` on a clean clone with an empty HOME took 65 min 18 s on two cores (taskset to cores 0 and 1) at commit ba6e065, the code of the current commit, against the limit of 80 minutes, and passed. A layout of eu_fft ran on the other cores, and when the machine's memory ran short during make mutants the run was stopped for 2 min 52 s while a swap file was added, so about 62.5 minutes of it ran. Its mutant step reported 1,893 CPU seconds, about 15 minutes on two cores, of which the two top-level builds of M49 and its baseline take about 14 minutes of CPU. The margin to the limit is about 15 minutes. The eight-core time at this commit is given in the measured results if it was taken. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
 | Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
