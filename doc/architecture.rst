@@ -1066,7 +1066,7 @@ at least 1,000 records per level)              records at every level
 Lq words in the same angle scenes              differences of the six words
                                                reported per level (largest and
                                                mean)
-Growth of the block in make synth (encoders,   at most 250 µm²
+Growth of the block in make synth (encoder,    at most 250 µm²
 writer changes, decoder, descriptor bit)
 SRAM added                                     none
 =============================================  ===================================
