@@ -546,7 +546,7 @@ cover points of eu_bfp_cov show every exponent from 0 to 9, a clipped
 mantissa and the first and last block of a half-line in the words of each
 half-line stream of the shared encoder, all hit by the block-floating-point
 tests. The findings are listed below. Every test named
-in the table passes, apart from the angle figure of bfp_quality, and the
+in the table passes, apart from the angle figure of bfp_quality_angle, and the
 feature's growth in make synth is above its budget. Both are listed among
 the README's known issues.
 
@@ -573,8 +573,9 @@ the README's known issues.
        own snapshot power over scenes from 10 to 60 dB. u* and v* must be
        equal for at least 99% of the records at every level from 10 to
        60 dB, and the Lq differences are reported per level.
-     - bfp_quality (the model's quality check per Gaussian level, per
-       record and per angle level, with its record counts)
+     - bfp_quality (the model's quality check per Gaussian level and per
+       record, with its record counts) and bfp_quality_angle (the angle
+       figure per level)
    * - 39
      - Doppler-only jobs write a compressed cube with DC_RANGE_STRIDE = 2D,
        and a range-only job with SNAP_EN leaves DC_BFP clear. For

@@ -7,12 +7,15 @@ STATS_CFLAGS := -O2 -Wall -Wextra -Werror -Iinclude -Idv/model -Idv/stats
 STATS_LIBSRC := dv/model/eu_mc.c dv/model/eu_model.c dv/model/eu_mem.c dv/model/eu_gen.c \
                 dv/model/eu_dar.c dv/model/eu_bfp.c
 
-# A rule sets STATS_PROG and optionally STATS_RUN, the command that checks it
-STATS_BUILD = mkdir -p $(STATS_DIR) && gcc $(STATS_CFLAGS) -o $(STATS_DIR)/$(STATS_PROG) \
+# A rule sets STATS_PROG and optionally STATS_RUN, the command that checks it,
+# and STATS_EXE where two tests build one program
+STATS_EXE   = $(STATS_PROG)
+STATS_BUILD = mkdir -p $(STATS_DIR) && gcc $(STATS_CFLAGS) -o $(STATS_DIR)/$(STATS_EXE) \
   dv/stats/$(STATS_PROG).c $(STATS_LIBSRC) -lm
 STATS_TEST  = scripts/run_test.sh $@ sh -c '$(STATS_BUILD) && $(STATS_RUN)'
 
-TESTS += stats_fft stats_ang stats_alpha stats_compare stats_scale stats_cm_alpha stats_dar bfp_quality
+TESTS += stats_fft stats_ang stats_alpha stats_compare stats_scale stats_cm_alpha stats_dar bfp_quality \
+         bfp_quality_angle
 
 stats_fft: STATS_PROG = stats_fft
 stats_fft: STATS_RUN  = $(STATS_DIR)/stats_fft $(STATS_DIR)/fft_cases.txt && \
@@ -60,10 +63,19 @@ stats_dar:
 
 # Quality of the block-floating-point Doppler cube against the uncompressed one:
 # Gaussian lines level by level, every record's snapshot of generated scenes, and
-# the angle bins of 192-channel records at every SNR level
+# the records of 192-channel angle jobs at every SNR level. bfp_quality_angle
+# judges only the share of angle records whose u* and v* are unchanged, which is
+# a known failure, and bfp_quality judges everything else. Each links its own
+# copy of the program, so the two can run in parallel.
 bfp_quality: STATS_PROG = stats_bfp
 bfp_quality: STATS_RUN  = $(STATS_DIR)/stats_bfp
 bfp_quality:
+	@$(STATS_TEST)
+
+bfp_quality_angle: STATS_PROG = stats_bfp
+bfp_quality_angle: STATS_EXE  = stats_bfp_angle
+bfp_quality_angle: STATS_RUN  = $(STATS_DIR)/stats_bfp_angle angle
+bfp_quality_angle:
 	@$(STATS_TEST)
 
 # =============================================================================
