@@ -37,6 +37,7 @@ module eu_ct
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned ReadPorts = 2;
   localparam int unsigned RowBytes = TileBins * 4;
+  localparam int unsigned BufferRows = Slots / TileBins;
   localparam logic [TileBinW-1:0] FullBin = TileBinW'(TileBins - 1);
 
   logic clear;
@@ -77,7 +78,7 @@ module eu_ct
       last_row_q    <= range_last[RangeW-1:TileBinW];
       last_bin_q    <= range_last[TileBinW-1:0];
       last_chan_q   <= chan_last[ChanW-1:0];
-      last_region_q <= RegionW'((MaxChirps >> cfg_i.fft_log2) - 1);
+      last_region_q <= RegionW'((BufferRows >> cfg_i.fft_log2) - 1);
       last_chirp_q  <= ChirpW'((1 << cfg_i.fft_log2) - 1);
       last_pair_q   <= HalfBinW'((1 << (cfg_i.fft_log2 - 1'b1)) - 1);
     end
@@ -454,7 +455,7 @@ module eu_ct
     end
   end
 
-  assign rd_chirp       = ChirpW'(pair_reversed) >> (FftLog2W'(FftLog2Max) - log2_q);
+  assign rd_chirp       = ChirpW'(pair_reversed) >> (FftLog2W'(HalfBinW + 1) - log2_q);
   assign rd_index       = {buffer_row(rd_region_q, rd_chirp, log2_q), rd_bin_q};
   assign rd_flip_bit[0] = IndexBitW'(log2_q) + IndexBitW'(3);
 
