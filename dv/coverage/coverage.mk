@@ -39,8 +39,9 @@ $(shell mkdir -p $(VERIF_DIR) && (echo $(COVERAGE) | cmp -s - $(COV_STAMP) || ec
 
 $(VERIF_OBJ)/Vtb_top: $(COV_STAMP) $(COV_SV) dv/coverage/coverage.vlt
 
-# Tests run by Verilator, which are the tests that leave coverage data
-COV_TESTS = $(filter-out stats_% model_selftest bfp_quality,$(TESTS))
+# Tests run by Verilator on the instrumented builds, which are the tests that
+# leave coverage data
+COV_TESTS = $(filter-out stats_% model_selftest bfp_quality bfp_quality_angle top_reduced_%,$(TESTS))
 
 .PHONY: coverage
 

@@ -1365,6 +1365,7 @@ static void case_abort_err(void) {
 #include "eu_case_dar_err.c"
 #include "eu_case_bfp.c"
 #include "eu_case_dar_cov.c"
+#include "eu_case_reduced.c"
 
 typedef struct {
   const char *name;
@@ -1435,7 +1436,9 @@ static const case_entry_t cases[] = {
     {"perf_bfp_unaligned", case_perf_bfp_unaligned},
     {"dar_abort_states", case_dar_abort_states}, {"dar_abort_ahead", case_dar_abort_ahead},
     {"dar_err_states", case_dar_err_states}, {"dar_fetch_err", case_dar_fetch_err},
-    {"bfp_dar_beats", case_bfp_dar_beats}};
+    {"bfp_dar_beats", case_bfp_dar_beats},
+    {"reduced_ca", case_reduced_ca},       {"reduced_ca_d64", case_reduced_ca_d64},
+    {"reduced_ring", case_reduced_ring}};
 
 const char *eu_case_name(unsigned index) {
   return index < sizeof(cases) / sizeof(cases[0]) ? cases[index].name : NULL;

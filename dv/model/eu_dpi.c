@@ -13,6 +13,7 @@
  * Case setup
  * --------------------------------------------------------------------------- */
 
+void eu_dpi_limits(int log2d_max, int p_max) { eu_desc_limits((unsigned)log2d_max, (unsigned)p_max); }
 int eu_dpi_build(const char *name, int seed) { return eu_case_build(name, (uint32_t)seed); }
 int eu_dpi_phases(void) { return (int)eu_case_phases(); }
 long long eu_dpi_ring_base(int phase) { return (long long)eu_case_ring_base((unsigned)phase); }

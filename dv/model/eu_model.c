@@ -184,8 +184,19 @@ void eu_desc_encode(const eu_desc_t *d, uint32_t *w) {
  * Validation rules
  * --------------------------------------------------------------------------- */
 
+static unsigned limit_log2d = 9;
+static unsigned limit_p     = 64;
+
+void eu_desc_limits(unsigned log2d_max, unsigned p_max) {
+  limit_log2d = log2d_max;
+  limit_p     = p_max;
+}
+
+unsigned eu_desc_log2d_max(void) { return limit_log2d; }
+unsigned eu_desc_p_max(void) { return limit_p; }
+
 static int cfar_fields_ok(const eu_cfar_cfg_t *c) {
-  if (c->p < 2 || c->p > 64 || c->g > 8 || c->mode > EU_MODE_SUM) return 0;
+  if (c->p < 2 || c->p > limit_p || c->g > 8 || c->mode > EU_MODE_SUM) return 0;
   if (c->mode == EU_MODE_SUM && (c->p % (1u << c->nlog2)) != 0) return 0;
   return 1;
 }
@@ -205,7 +216,7 @@ unsigned eu_desc_validate(const eu_desc_t *d) {
   unsigned rwidth = d->rcfar.p + d->rcfar.g;
 
   if (d->pass == 0) return 1;
-  if (d->log2d < 5 || d->log2d > 9) return 2;
+  if (d->log2d < 5 || d->log2d > limit_log2d) return 2;
   if (d->chan < 1 || d->chan > 256) return 3;
   if (r < 1 || r > 1024 || d->range_start + r > 1024) return 4;
   if (d->rep_start < d->range_start || d->rep_start + d->rep_count > d->range_start + r) return 5;

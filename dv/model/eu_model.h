@@ -106,6 +106,11 @@ void     eu_desc_decode_size(const uint32_t *word, unsigned desc_size, eu_desc_t
 void     eu_desc_encode(const eu_desc_t *desc, uint32_t *word);
 unsigned eu_desc_validate(const eu_desc_t *desc);
 
+/* Largest FFT_LOG2 and P of the build under test, 9 and 64 unless set */
+void     eu_desc_limits(unsigned log2d_max, unsigned p_max);
+unsigned eu_desc_log2d_max(void);
+unsigned eu_desc_p_max(void);
+
 /* 1 when the fetch adds one beat at descriptor + 0xB0 after the first run */
 int      eu_fetch_dar(const eu_desc_t *desc);
 

@@ -8,6 +8,10 @@ package tb_dpi_pkg;
   // Case setup
   // ===========================================================================
 
+  import "DPI-C" function void eu_dpi_limits(
+    input int log2d_max,
+    input int p_max
+  );
   import "DPI-C" function int eu_dpi_build(
     input string name,
     input int seed

@@ -1393,6 +1393,13 @@ module tb_top
     trace_on   = $test$plusargs("TRACE");
     if (!$value$plusargs("TEST=%s", test)) $fatal(1, "no +TEST=<case>");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+
+    // Validation limits of the reduced build. The gate-level build has no
+    // eu_pkg, so the model keeps the full-size limits there.
+`ifdef EU_REDUCED
+    eu_dpi_limits(eu_pkg::FftLog2Max, eu_pkg::RefMax);
+    $display("reduced build: FFT_LOG2 up to %0d, P up to %0d", eu_pkg::FftLog2Max, eu_pkg::RefMax);
+`endif
     if (eu_dpi_build(test, seed) != 0) $fatal(1, "unknown case %s", test);
     phases     = eu_dpi_phases();
     budget     = longint'(eu_dpi_knob("budget"));

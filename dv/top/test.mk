@@ -317,3 +317,41 @@ $(VERIF_OBJ)/Vtb_top: dv/model/eu_case_dar_cov.c
 $(DAR_COV_TESTS): top_%: $(VERIF_OBJ)/Vtb_top
 	@scripts/run_test.sh $@ $(VERIF_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
 	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2 $(COV_RUN)
+
+# =============================================================================
+# Reduced layout build
+# =============================================================================
+
+# The testbench again on EU_REDUCED, the build in which make pnr lays out
+# eu_fft and eu_cfe whole, with the SRAM macro models. It is built without
+# coverage, so its tests leave no data for make coverage. Its tests run for
+# seconds, so its C++ is compiled without optimisation, in about one minute
+# of CPU time against five at -O2.
+REDUCED_OBJ         := $(VERIF_DIR)/reduced
+REDUCED_OPT         ?= -O0
+REDUCED_BUILD_FLAGS ?= -j 3 -MAKEFLAGS OPT_FAST=$(REDUCED_OPT) -MAKEFLAGS OPT_GLOBAL=$(REDUCED_OPT) \
+                       -MAKEFLAGS OPT_SLOW=$(REDUCED_OPT)
+TOP_REDUCED_TESTS   := reduced_ca reduced_ca_d64 reduced_ring
+REDUCED_TESTS       := $(addprefix top_,$(TOP_REDUCED_TESTS))
+
+.PHONY: $(REDUCED_TESTS) reduced-build
+
+TESTS += $(REDUCED_TESTS)
+
+$(VERIF_LIB) $(VERIF_DIR)/eu_selftest: dv/model/eu_case_reduced.c
+
+$(REDUCED_OBJ)/Vtb_top: $(TOP_TB_DEPS) $(wildcard dv/top/*.svh) $(MACROS) $(VERIF_LIB)
+	@mkdir -p $(REDUCED_OBJ)
+	rm -f $@
+	$(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+	  --x-initial unique --x-assign unique --top-module tb_top \
+	  +define+EU_REDUCED +define+EU_ASAP7_MACROS \
+	  -Mdir $(REDUCED_OBJ) -o Vtb_top $(MACROS) -f $(VERIF_RTL_F) -Idv/top \
+	  $(TOP_TB_SRC) $(TOP_BIND_SRC) $(abspath $(VERIF_LIB)) $(REDUCED_BUILD_FLAGS) -LDFLAGS -lm \
+	  > $(REDUCED_OBJ)/build.log 2>&1 || (tail -40 $(REDUCED_OBJ)/build.log; exit 1)
+
+reduced-build: $(REDUCED_OBJ)/Vtb_top
+
+$(REDUCED_TESTS): top_%: $(REDUCED_OBJ)/Vtb_top
+	@scripts/run_test.sh $@ $(REDUCED_OBJ)/Vtb_top +TEST=$* +SEED=$(VERIF_SEED) \
+	  +verilator+seed+$(VERIF_SEED) +verilator+rand+reset+2
