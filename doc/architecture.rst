@@ -369,6 +369,10 @@ candidate FIFO stalls only the estimator feed, because the check of row k
 needs rows k-1, k and k+1 only. eu_det filters the reported range, numbers
 the detections, gathers the snapshots and writes the records.
 
+Because a line-buffer slot is refilled only after the candidates of its
+row have been checked, the range pass with PEAK_EN slows as candidates
+become dense at long read latencies.
+
 5. CFAR estimator
 =================
 
@@ -695,19 +699,29 @@ Growth of the block for the feature           at most 1,800 µm²
 SRAM added                                    none (banks 18 to 31 on loan)
 Bus load per cell in the range pass           12 bytes read, 8 bytes written
 Cycles of a 294 x 256 range-only job, OS      at most 10% more with CM_EN than
-range CFAR (P = 16, G = 2), no snapshots      without
+range CFAR (P = 16, G = 2), no snapshots,     without
+and a clutter-map decision that adds no
+candidate (as with CM_COMB = 0)
 False alarms in 10^6 exponential cells,       60 to 140
 CM_COMB = 2, W = 3, α_cm from the model
 ============================================  ===================================
 
-The cycle and false-alarm figures are taken with the memory model of the
-requirements (read latency 120 to 200 cycles, random stalls). The
-false-alarm run starts from a steady-state map that the model writes into
-memory and continues with the RTL's own updates, frame by frame on
-alternating maps. The model sets α_cm by Monte Carlo at Pfa = 10^-4 with
-100/Pfa trials on a map at steady state, and checks it against the
-steady-state closed form of the single-pole clutter map,
-Pfa = Π over j ≥ 0 of 1/(1 + α·w·(1-w)^j) with w = 2^-W, within 10%.
+The cycle figure is taken with the memory model of the requirements, in
+which reads return after 120 to 200 cycles and every ready and every valid
+that the memory drives is held low with probability 0.1 in each cycle, on
+every channel. A clutter-map decision that adds candidates costs cycles
+through the candidates (section 4), not through the map, so the target is
+set for a decision that adds none.
+
+The false-alarm run uses the memory model's default timing (reads after 30
+to 120 cycles, stall probability 0.2), because the decisions do not depend
+on bus timing. It starts from a
+steady-state map that the model writes into memory and continues with the
+RTL's own updates, frame by frame on alternating maps. The model sets α_cm
+by Monte Carlo at Pfa = 10^-4 with 100/Pfa trials on a map at steady state,
+and checks it against the steady-state closed form of the single-pole
+clutter map, Pfa = Π over j ≥ 0 of 1/(1 + α·w·(1-w)^j) with w = 2^-W,
+within 10%.
 
 9. Doppler ambiguity resolution
 ===============================
@@ -865,11 +879,11 @@ The same job with SNAP_EN at C = 192           measured and reported
 Targets given their true fold in the model     at least 90% of those detected
 =============================================  ===================================
 
-The cycle figures are taken with the memory model of the requirements (read
-latency 120 to 200 cycles, random stalls). The fold figure comes from two
-generated configurations of one scene with D_A = D_B = 128, H = 8, ρ placing
-the hypotheses at least 8 bins apart, and targets 20 dB above the noise in
-both configurations at velocities drawn uniformly within the H folds.
+The cycle figures are taken with the memory model of section 8.4. The fold
+figure comes from two generated configurations of one scene with
+D_A = D_B = 128, H = 8, ρ placing the hypotheses at least 8 bins apart, and
+targets 20 dB above the noise in both configurations at velocities drawn
+uniformly within the H folds.
 
 10. Block-floating-point Doppler cube
 =====================================

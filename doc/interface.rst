@@ -40,7 +40,10 @@ All coordinates are frame coordinates. The descriptor gives a computed range
 [range_start, range_start + range_count) and a reported range inside it.
 Instances that work on overlapping slices of one frame therefore write
 identical values to the cells they share, and no byte outside the buffers
-of section 8, restricted to the computed range, is ever written.
+of section 8, restricted to the computed range, is ever written. Slices
+whose reported ranges tile a frame, and whose computed ranges reach W + 1
+bins beyond the reported range on each side (W = P + G of the range CFAR)
+or to the edge of the frame, give the records of one job over the frame.
 
 2. Ports
 ========
@@ -137,7 +140,8 @@ setup phase is in the first cycle after rst_ni rises is served normally.
 The registers are 32 bits wide at the offsets below. An access to any other
 offset reads 0, writes nothing and completes with pslverr_o high. Writes to
 read-only registers are ignored without an error. Every access completes
-with no wait state.
+with no wait state. A read returns the value that the register holds in the
+setup cycle of the access.
 
 =======  ==============  ======  ==========================================
 Offset   Name            Access  Function
@@ -241,6 +245,8 @@ DESC_SIZE written while neither ENABLE nor BUSY        DESC_SIZE takes the value
                                                        and CONS_IDX are not changed.
 ENABLE cleared while BUSY                              The running descriptor completes normally.
                                                        No further descriptor is started.
+ABORT and ENABLE cleared in one write while BUSY       The job ends as for ABORT, and no further
+                                                       descriptor starts.
 ABORT written while not BUSY                           No effect.
 ABORT written during the fetch or validation           No flush is needed. The descriptor
                                                        completes with CONFIG if it fails
@@ -277,6 +283,9 @@ DAR reads and record, snapshot or clutter-map writes   The order is free. The ho
                                                        section 16.5 keep them on different
                                                        addresses.
 =====================================================  ==========================================
+
+The values of RING_SIZE, PROD_IDX and DESC_SIZE in the table are those of
+the whole 32-bit word written, so 0x10002 is no legal RING_SIZE.
 
 4. Descriptor ring
 ==================
@@ -536,8 +545,9 @@ Code  Name      Meaning
 The counts are those of the job up to its end. For a descriptor that ended
 before its job started (CONFIG, a fetch error, or an abort during the fetch
 or validation) they are 0, and RULE is 0 unless the code is CONFIG. For
-ABORTED and AXI they depend on timing, except that REC_COUNT still obeys
-section 11.3. ERR_ADDR and ERR_INFO are 0 unless the code is AXI.
+ABORTED and AXI the counts and OVERFLOW depend on timing, except that
+REC_COUNT still obeys section 11.3. ERR_ADDR and ERR_INFO are 0 unless the
+code is AXI.
 
 After an ABORTED or AXI completion, the Doppler cube and the power map of
 the computed range are undefined if the job ended before its Doppler pass
@@ -572,6 +582,9 @@ Power map of A   DAR_PM_BASE + b·DAR_ROW_STRIDE + 4r, b a Doppler bin of A     
 
 The Doppler cube of a job with DC_BFP is the BFP cube, whose word holds bins
 k and k XOR 1.
+
+The cells read with DAR_EN are addressed modulo 2^40 (section 16.2). Every
+other buffer of a job lies below 2^40.
 
 The Doppler pass reads the cube only for r in the computed range, m from 0
 to D-1 and c from 0 to C-1, and writes the Doppler cube and the power map
@@ -621,7 +634,9 @@ A snapshot holds the C samples of the record's cell, channel 0 first,
 gathered from the Doppler cube in memory. With DC_BFP each is the sample
 decoded from the block word that was read (section 17.3), so a snapshot
 keeps 4 bytes per channel. The last beat of a snapshot is written with the
-strobes of its valid elements only.
+strobes of its valid elements only. With SNAP_STRIDE below 4·C a later
+snapshot overwrites the bytes it shares with an earlier one, and after an
+ABORTED or AXI completion each shared byte holds that of either snapshot.
 
 The channel table has one entry of two words for each channel c, 0 to C-1,
 laid out as below.
@@ -883,12 +898,15 @@ Error response on the descriptor fetch           The error is recorded in the ER
                                                  A completion with AXI and the address of the
                                                  first failing beat is written to the
                                                  descriptor's status words.
-                                                 CONS_IDX advances, FETCH_ERR and JOB_ERR are
-                                                 set and the next descriptor runs.
+                                                 CONS_IDX advances, JOB_COUNT increments,
+                                                 FETCH_ERR and JOB_ERR are set and the next
+                                                 descriptor runs.
 Error response on the completion write           The error is recorded in the ERR registers.
                                                  CONS_IDX advances, JOB_COUNT increments,
-                                                 CPL_ERR is set and the next descriptor
-                                                 runs.
+                                                 CPL_ERR is set together with the
+                                                 descriptor's own causes (DONE with IRQ_EN,
+                                                 JOB_ERR for a code other than OK) and the
+                                                 next descriptor runs.
 ===============================================  ==============================================
 
 Any data error response received before the completion write gives code AXI
@@ -921,9 +939,10 @@ PERF_SPAN     Cycles from the first to the last accepted sample, inclusive
 PERF_STALL    Cycles in the Doppler pass in which FFT output was held because
               the accumulator region was still in use by the Doppler CFAR
               sweep or the power-map write-out
-PERF_JOB      Cycles from the first cycle of the descriptor fetch request to
-              the cycle of its completion response, inclusive, of the most
-              recent descriptor (updated by every descriptor)
+PERF_JOB      Cycles from three cycles before arvalid_o first rises for the
+              descriptor's fetch to the cycle after the B handshake of its
+              completion write, inclusive, of the most recent descriptor
+              (updated by every descriptor)
 ============  ================================================================
 
 The FFT input rate is PERF_SAMPLES / (2·PERF_SPAN), against two samples per

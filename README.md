@@ -123,7 +123,7 @@ only the files its fault changes. The targets are listed below.
 | Target | What it runs |
 |---|---|
 | lint | Verilator -Wall and slang on the simulation and synthesis builds |
-| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall*, the error and abort sweep top_cm_err_sweep and the odd-row test top_cm_comb_odd among them), the Doppler-drain test top_dc_drain, tb_cm, the ambiguity-resolution tests top_dar_* (two random rings top_dar_random_1 and 2 among them, and aborts and read errors placed across eu_dar's states in top_dar_abort_states, top_dar_abort_ahead and top_dar_err_states) and tb_dar, the block-floating-point tests top_bfp_*, top_perf_bfp_*, tb_bfp and bfp_quality, with assertions, the bound formal properties, the lent-bank read-before-write checker and the pass-drain checker on |
+| test | Unit, model and top-level tests, including four constrained-random rings (top_random_1 to top_random_4), four with angle estimation (top_ang_random_1 to 4) and two with clutter maps (top_cm_random_1 and 2), the clutter-map tests top_cm_* (the write-stall tests top_cm_stall*, the error and abort sweep top_cm_err_sweep and the odd-row test top_cm_comb_odd among them), the Doppler-drain test top_dc_drain, tb_cm, the ambiguity-resolution tests top_dar_* (two random rings top_dar_random_1 and 2 among them, and aborts and read errors placed across eu_dar's states in top_dar_abort_states, top_dar_abort_ahead and top_dar_err_states) and tb_dar, the block-floating-point tests top_bfp_*, top_perf_bfp_*, tb_bfp, bfp_quality and bfp_quality_angle, the tests top_reduced_ca, top_reduced_ca_d64 and top_reduced_ring on a second top-level build of EU_REDUCED with the SRAM macro models and without coverage, with assertions, the bound formal properties, the lent-bank read-before-write checker and the pass-drain checker on |
 | elab | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | coverage | Line and branch coverage of rtl/ from the test run, at least 90% overall and per unit, and every test-plan cover point hit (any unhit point fails) |
 | formal | 30 SymbiYosys tasks: proofs of eu_fifo, eu_rr_arb, eu_wr, eu_rd, eu_job, the loan of all 32 banks by eu_nci, the borrowers' requests where they meet on eu_nci's loan port, the bank loans of eu_ang and eu_cm, the registered bank requests of eu_nci, the bank addressing of eu_ang's engine, eu_cm's prefetch queue and map writer (word order and data, credits, bank meetings), the routing of every beat of eu_det's shared gather client, the encode of every block of four 16-bit values and the decode of every 32-bit word of the block-floating-point cube (bfp_expo, bfp_round, bfp_exact, bfp_decode), bounded checks of eu_dar's results and record accounting, and a cover of a flush in mid-record within that bound, each with its run time against its 1,200-s limit in the summary |
@@ -132,7 +132,9 @@ only the files its fault changes. The targets are listed below.
 ## Measured results
 
 The figures below were measured by the make target named in each row, on
-fixed seeds.
+fixed seeds. Where a row names random stalls, the testbench memory holds
+every ready and every valid that it drives low with probability 0.1 in each
+cycle, on every channel.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -155,12 +157,12 @@ fixed seeds.
 | Range pass with DAR_EN at H = 16 against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, 64 targets at random cells, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.8% (86,165 against 85,457 cycles), all 64 targets at their true fold | `make top_dar_perf` |
 | Same job with SNAP_EN at C = 192 | reported | +14.9% (110,714 against 96,384 cycles) | `make perf_dar` |
 | Detected targets given their true fold by the model, D_A = D_B = 128, H = 8, ρ = 18,432 (hypotheses 16 bins apart), velocities uniform over the folds, 20 dB above the noise in both configurations | at least 90% | 100.0% (1,024 of 1,024) | `make stats_dar` |
-| Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,728 against 85,406 cycles) | `make top_cm_perf` |
-| False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps | 60 to 140 | 85, in 150 s | `make top_cm_false_alarm` |
+| Range pass with CM_EN against the same job without, 294 x 256 cells, OS range CFAR, P = 16, G = 2, no snapshots, CM_COMB = 0 (the clutter-map decision adds no candidate), read latency 120 to 200, random stalls | at most 10% more | +0.4% (85,728 against 85,406 cycles) | `make top_cm_perf` |
+| False alarms in 1,000,448 exponential cells through the range pass, clutter-map test alone, W = 3, α_cm from the model's Monte Carlo, from a steady-state map, frame by frame on alternating maps, read latency 30 to 120, stall probability 0.2 | 60 to 140 | 85, in 150 s | `make top_cm_false_alarm` |
 | Clutter-map multiplier α_cm at W = 3, Monte Carlo (10^6 trials) against the closed form of the single-pole clutter map | within 10% | +0.81% (12.356 against 12.257) | `make stats_cm_alpha` |
 | Error power of decoded Doppler-cube values below their signal power with DC_BFP, complex Gaussian lines at each σ of 2, 5, 10, 20, 50, 100, 200, 500, 1,000, 2,000, 5,000 and 10,000 LSB, 131,072 samples per level | at least 35 dB at every level | 38.7 dB at the worst level (σ = 50), 39.1 to 39.6 dB from σ = 100 up, 52.1 dB at σ = 20, exact up to σ = 10 | `make bfp_quality` |
 | Snapshot error power with DC_BFP below each record's own snapshot power, 1,167 records of 48 generated scenes (exponential background, clutter edge, interferer cluster, 24 targets from 10 to 60 dB SNR, PEAK_EN = 1) | at least 30 dB for every record | 35.9 dB at the worst record, 41.3 dB mean over the 1,155 records not decoded exactly | `make bfp_quality` |
-| u* and v* with DC_BFP equal to those from the uncompressed cube, C = 192, 12 transmitters, 4 x 64 grid, E = 16, 1,024 records at each of 10, 20, 30, 40, 50 and 60 dB SNR | at least 99% at every level | 95.0%, 96.9%, 98.8%, 98.9%, 99.8% and 99.7%, missed from 10 to 40 dB (see the known issues). The six Lq words differ by at most 907, 849, 811, 810, 440 and 888 LSB and by 8.7, 4.6, 2.4, 2.5, 1.4 and 2.1 LSB on average | `make bfp_quality` |
+| u* and v* with DC_BFP equal to those from the uncompressed cube, C = 192, 12 transmitters, 4 x 64 grid, E = 16, 1,024 records at each of 10, 20, 30, 40, 50 and 60 dB SNR | at least 99% at every level | 95.0%, 96.9%, 98.8%, 98.9%, 99.8% and 99.7%, missed from 10 to 40 dB (see the known issues). The six Lq words differ by at most 907, 849, 811, 810, 440 and 888 LSB and by 8.7, 4.6, 2.4, 2.5, 1.4 and 2.1 LSB on average | `make bfp_quality_angle` |
 | eu_ang standard-cell area | at most 3,000 µm² | 2,944.5 µm² (1,776 flops) | `make synth` |
 | eu_cm standard-cell area | at most 1,300 µm² | 1,280.3 µm² | `make synth` |
 | eu_dar standard-cell area | at most 700 µm² | 417.1 µm² | `make synth` |
@@ -335,7 +337,10 @@ eu_top as a whole is not laid out, because its 310,743 cells are about
 four times the 75,788 of eu_nci, whose layout peaked at 19.1 GB of the
 machine's 23 GB. eu_job, eu_thr, eu_pk, eu_det, eu_ct,
 eu_nci, eu_rd, eu_wr, eu_ang, eu_cm and eu_dar are laid out at full size, and eu_cfe and
-eu_fft whole in the EU_REDUCED build (RefMax 8, 64 points). eu_fft is also
+eu_fft whole in the EU_REDUCED build (RefMax 8, 64 points). That build
+serves the layouts and the top_reduced tests, which check it against the
+model. It accepts FFT_LOG2 of 5 and 6 and P up to 8, and validation rejects
+larger values by rules 2, 7 and 10 (specification, section 6). eu_fft is also
 laid out at full size (512 points) by its parts (`make pnr-eu_fft_parts`),
 each with the parameters it has in eu_fft: the window, the nine butterfly
 stages with their twiddle tables (eu_fft_stage0 to 8), the eight delay
@@ -400,6 +405,13 @@ their run times are the sums of the pieces.
 | eu_fft_delay64 | 512 points | 796 | 44.3 | +517.2 / +18.8 | +740.2 / +16.7 | 5 min | a3fb3f6 | pass |
 | eu_fft_delay128 | 512 points | 805 | 45.0 | +524.7 / +35.1 | +738.4 / +18.3 | 6 min | a3fb3f6 | pass |
 | eu_fft_dcw | 512 points | 8,286 | 939.6 | +102.2 / +24.1 | +545.6 / +4.4 | 21 min | ad07655 | pass |
+
+eu_ct takes its number of regions, 512 >> L, and the shift of its
+bit-reversed pair index, 9 - L, from the corner-turn buffer's fixed
+geometry of 16 bins by 512 chirps in every build. In the default build these
+equal the values it used before, and `make synth SYNTH_TOP=eu_ct` of commit
+931248c and of the current RTL give byte-identical netlists (130,946 lines,
+compared with cmp), so the eu_ct row above stands for the current RTL.
 
 The runs at commits 82adbdc, a3fb3f6, 27af0d9, de9deec, be3bf94, b6e840b,
 7ac0465 and f81f6ff and the eu_ct run used hold_budget.tcl. The runs at 51edbfe and bbac941 came before it, and
@@ -530,7 +542,7 @@ weaknesses that a user should know of.
 |---|---|
 | Release 1.4 | The closure of the block-floating-point cube was run on the current code. Its 35 cover points are all hit in make coverage over the whole suite. Mutants M46 to M49 are killed. The proofs bfp_expo, bfp_round, bfp_exact and bfp_decode pass, each failing on its planted faults F50 to F56. eu_job, eu_det, eu_fft_dcw and eu_fft whole pass their layouts at both corners. make synth, make gate_x and make gate_sim pass on the netlist of the current RTL. `.ci/run` passes on two cores in 65 min 18 s and with eight jobs in 32 min 8 s. Release 1.4 is still not declared, because release 1.3 is not, and because the feature misses its area budget (295.7 against 250 µm²) and its angle figure (95.0% at 10 dB against 99%), each in its own row. |
 | eu_fft whole on the RTL of release 1.3 | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. It passed at commit de5fef3, on the current RTL with the shared block-floating-point encoder, at a placement density of 0.50 (PNR_DENSITY_eu_fft in syn/pnr.mk): WC setup +11.9 ps, WC hold +64.8 ps, BC setup +629.5 ps, BC hold +16.7 ps, 0 DRC and 0 unrouted nets, in 57 minutes on six threads with a peak of 20.2 GB. Its worst WC setup path runs from the cfg_i input into the writer's shift-and-add product of the first line address (u_dcw.product_q), which in eu_top starts at the shadow configuration register. The run before it, at commit ad07655 with the default density of 0.60, had +7.1 ps of WC setup after global routing, but the incremental global route after timing repair stopped on congestion (GRT-0232) although the first global route had no overflow. On the RTL of release 1.3 the layout missed twice. Its first run there, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These were the two attempts the project allows for that RTL, so -85.2 ps stands as its best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
-| Angle bins with DC_BFP | `make bfp_quality` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. The check is listed in dv/known_failures.txt. The target is the microarchitecture's (section 10.8) and is not changed, so release 1.4 stays undeclared. The figures follow from the word format that the specification fixes (one 4-bit exponent for two bins and 7-bit mantissas), which the RTL and the model share bit for bit, so no other form can be tried in RTL without changing the format, and this stands as the best figure. |
+| Angle bins with DC_BFP | `make bfp_quality_angle` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. This test is listed in dv/known_failures.txt, and the other checks of the compressed cube stay in bfp_quality, which must pass. The target is the microarchitecture's (section 10.8) and is not changed, so release 1.4 stays undeclared. The figures follow from the word format that the specification fixes (one 4-bit exponent for two bins and 7-bit mantissas), which the RTL and the model share bit for bit, so no other form can be tried in RTL without changing the format, and this stands as the best figure. |
 | Area of the block-floating-point cube | make synth grows by 295.7 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,770.0 µm² with it). The first form, with one encoder per half-line stream, grew by 308.3 µm² (38,782.6 µm²). The current form shares one encoder between the two streams inside the Doppler-cube writer, which takes one exponent search and four rounders out and adds a 64-bit input multiplexer and three flops. `make synth SYNTH_TOP=eu_fft_dcw` gives 769.4 µm² for the writer with it, against 693.7 µm² for the writer and 68.9 µm² for each encoder before. In the make synth of the whole block eu_fft nonetheless came out 50.3 µm² larger than with two encoders (9,101.9 against 9,051.6 µm²), and `make synth SYNTH_TOP=eu_fft` gave 9,122.0 against 9,066.9 µm², while eu_cfe, whose RTL did not change, moved by -76.3 µm². The spread of synthesis between runs is as large as the saving, so the growth is measured only as the difference of the two make synth totals. eu_det's four lane decoders (83.0 µm² in `make synth SYNTH_TOP=eu_det_bfp`) were left as they are, because each beat of the snapshot buffer can be written out in one cycle. These are the two attempts the project allows, so 295.7 µm² stands as the best figure. |
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test. Each property fails on its planted faults F45 to F49 in `make formal-faults`, and the simulation copies were not run against the planted faults. eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice on its RTL (passing only on the current RTL, see its own row) and the result-order proof is bounded. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
@@ -545,7 +557,6 @@ weaknesses that a user should know of.
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. dar_order and dar_issue check eu_dar for 22 cycles from reset, at H of 2 or 4 and cell powers of 0 to 3, with the hypothesis bin and the step counters of eu_dar_cmd's two shift-and-add loops cut to free values. That bound holds a flush while beats are owed followed by the result of a record taken after it (dar_reach, reached at step 21), but not eu_dar's full read-ahead of four records, and each further cycle costs minutes. k-induction of these properties does not close without invariants that tie the checker's counts to eu_dar_cmd's walk and to the beats owed, which were not written, and abc pdr did not decide them within 10 minutes. share_route is proved by k-induction. |
 | tb_pkdet seed 12 | tb_pkdet runs seed 1 in the test command and passes. At seed 12 its case ang-held-2 fails the testbench's own check that record 4 waits for its angle behind snapshot 5: with the hold fault placed at snapshot 5 and four holds, records 1 to 4 can be issued before snapshot 5 is gathered, which the specification allows, so the case does not always build the scene it is meant to test. The record count is correct. It fails the same way on the RTL before the block-floating-point cube. |
 | Random fields of wide packed structs | Verilator 5.052 evaluates the right-hand side of an assignment to a packed-struct field that crosses a 32-bit word boundary once per word, so a $urandom written straight into such a field mixes the bits of two draws. tb_pkdet gave its snapshot stride the value 0 that way, which made counted snapshots overlap after an abort. Verilator can also evaluate one $urandom for two assignments in a row to fields of one word, as a copy of tb_nci's sample function showed by taking I and Q from the two halves of one draw. tb_pkdet, tb_rd, tb_wr, tb_nci and tb_dar now draw every value into a variable before it reaches a packed-struct field. The former command and beat functions of tb_rd and tb_wr, compiled alone with Verilator 5.052, kept every range they were written to keep over 200,000 and 300,000 commands, so only the order of draws changed. With the new draws, tb_rd, tb_wr and tb_dar pass at seeds 1 to 5. tb_nci then failed at seeds 1 and 3 in its case flush_meet3_1, which waited for up to the 9th cycle of a three-way bank meet in a job that had only 2, so its flush was never raised. Both three-way meet cases now flush at the first or the second meet, and tb_nci passes at seeds 1 to 6. |
-| Snapshot stride below 4·C | Validation accepts any SNAP_STRIDE that is a multiple of 16, including 0 and values below 4·C, where the snapshots of consecutive records overlap. The specification does not say what the counted snapshots hold after an abort in that case. |
 | FFT_SAT with DC_BFP | The specification leaves the mantissa clip at 63 out of FFT_SAT. top_bfp_fft_sat writes lines of exactly known spectrum whose values reach 64 after rounding at exponents 1 to 9, at even and odd bins of both half-lines. Its two jobs without FFT saturation (D = 32 over partial tile rows, and D = 256) must complete with FFT_SAT 0. Its third job keeps the output of the last stage, so the FFT saturates beside the clipped mantissas, and FFT_SAT must equal the model's count (10 at seed 1). The model counts its clipped mantissas by half-line and bin parity, and the test fails when any of these counts is 0 or when the completion word or the Doppler cube differs from the model. It passed at seeds 1 to 3. It failed, as it should, against a copy of the model that added the clips to FFT_SAT and against a copy whose clip count stayed 0. Saturation is forced in the last stage only, and no snapshot is gathered from the clipped words. |
 | Random test limits | Each top_random seed puts an abort and a data error on one descriptor in four placements, one of them between a failing record, snapshot or gather access and its response. REC_COUNT of every job that ends early is checked against the record writes acknowledged on the bus. Write bursts are given to a job by address range alone, and the failing record of a gather error is taken as the model's first record that reads the failing beat, which assumes that records are gathered in index order. Burst-triggered aborts fall in the first part of each buffer's traffic. DC_BFP is drawn from a generator of its own, so each seed draws the same ring as before apart from that bit, and it stays clear on jobs whose error address is drawn from their Doppler-cube writes or gathers and on jobs with an abort, whose trigger counts Doppler-cube bursts. tb_rd sends only single-run window commands, as eu_fft does. |
 | False-alarm count | top_false_alarm gives 116 on seed 1, and seeds 2 and 3 gave 122 and 131. The quantized Sum-2 scale has a true false-alarm probability of about 1.17e-4 (`make stats_scale`). Every multiplier of `make model_report` shows 1.04e-4 to 1.22e-4 on fresh windows, so another seed could exceed 140. |
