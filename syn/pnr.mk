@@ -4,9 +4,11 @@
 
 # The whole design is too large to route here, so each unit is laid out alone.
 # eu_cfe and eu_fft are laid out whole in the reduced build of EU_REDUCED
-# (RefMax 8, 64 points), and eu_fft's parts again at full size.
+# (RefMax 8, 64 points), and again at full size: eu_fft by its parts and
+# eu_cfe whole at RefMax 32. PNR_UNITS can name a subset of either list.
 PNR_ALL     := eu_thr eu_job eu_pk eu_det eu_ct eu_nci eu_rd eu_wr eu_cfe eu_fft eu_ang eu_cm eu_dar
-PNR_UNITS   ?= $(PNR_ALL)
+PNR_FULL    := eu_fft_parts eu_cfe32
+PNR_UNITS   ?= $(PNR_ALL) $(PNR_FULL)
 PNR_REDUCED ?= eu_cfe eu_fft
 PNR_CORES   ?= 4
 PNR_DIR     ?= $(abspath $(BUILD))/pnr
@@ -116,12 +118,17 @@ pnr:
 	if [ -n "$$failed" ]; then echo "FAIL:$$failed"; exit 1; fi; \
 	echo "PASS: $(PNR_UNITS)"
 
-# A split unit runs every part, then checks them together
+# A split unit runs every part, then checks them together. A part whose run
+# stops before its folder is cleared would leave the reports of an older run,
+# so a failed part fails the target whatever the reports say.
 $(addprefix pnr-,$(PNR_SPLIT)): pnr-%:
-	@for part in $(PNR_PARTS_$*); do \
-	  $(MAKE) --no-print-directory pnr-$$part; \
+	@failed=""; \
+	for part in $(PNR_PARTS_$*); do \
+	  $(MAKE) --no-print-directory pnr-$$part || failed="$$failed $$part"; \
 	done; \
-	syn/pnr/pnr_report.py $(PNR_DIR) $(PNR_PARTS_$*)
+	syn/pnr/pnr_report.py $(PNR_DIR) $(PNR_PARTS_$*); report=$$?; \
+	if [ -n "$$failed" ]; then echo "FAIL:$$failed"; exit 1; fi; \
+	exit $$report
 
 # PNR_RESUME=1 continues a stopped run from its last saved step
 $(addprefix pnr-,$(PNR_LEAVES)): pnr-%:

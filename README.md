@@ -349,11 +349,55 @@ commutators (eu_fft_delay1 to 128) and the Doppler-cube writer.
 times the sorted-list update as it is built, from its launching register
 through the list into eu_cfe_rank, with the fan-out of N = 64 entries.
 eu_cfe at full size (RefMax 64) is not laid out, because the RefMax 32 run
-already peaked at 21.5 GB of the machine's 23 GB in detailed routing. `PNR_RESUME=1` continues
+already peaked at 21.5 GB of the machine's 23 GB in detailed routing. `make pnr`
+runs both full-size layouts after the units and fails when either of them or
+any part of eu_fft fails. `PNR_UNITS` names a subset. `PNR_RESUME=1` continues
 a stopped run from its last saved step.
 syn/pnr/pnr_report.py fails on an unrouted net, a router DRC violation,
 negative setup or hold slack at either corner, a flow that exited with an
 error, or a missing or unparsed report.
+
+Paths between units are bounded by port budgets in the unit SDC, because
+eu_top is never laid out. Every data port of every unit and part is listed
+in one class, by module, and a port left out or a listed name that is not a
+port stops the SDC with an error. The classes are listed below, in percent
+of the period.
+
+| Class | Maximum delay | Minimum delay | Ports |
+|---|---|---|---|
+| out_reg | 75 (due by 25) | -5 | Outputs from a register through little logic |
+| out_late | 55 (due by 45) | -5 | Outputs behind logic or with a path from an in_reg input |
+| out_feed | 35 (due by 65) | -5 | Outputs with a path from an in_late input |
+| in_reg | 30 | 5 | Inputs driven straight by out_reg outputs |
+| in_late | 50 | 5 | Inputs driven by out_late outputs, through eu_top's glue or from eu_top's ports |
+| in_feed | 72.5 | 5 | Inputs driven by out_feed outputs |
+
+A connection holds when the sender's output is due (the period less the
+20 ps of clock uncertainty and its output delay), plus 5% of the period for
+eu_top's unrouted wires and the make synth delay of any glue between them,
+no later than the receiver's input delay, and when every output holds for
+the receiver's minimum input delay. in_feed leaves 2.5% for the glue on the
+readies of the window client. Inputs fed by registers keep the 30% with
+which the layouts below were made, and the reset keeps 30% and 5%, because
+eu_top.sdc leaves it untimed. The budgets assume that the assembled block
+delivers the clock to every unit within the 20 ps of uncertainty.
+
+`make port_budget` (OpenSTA, outside the test command) reads the unit SDC on
+the ports of every layout leaf of PNR_LEAVES and fails on an error or on a
+port without a maximum and a minimum delay. It then walks every net of the
+hierarchical make synth netlist between two units, or between a unit and
+eu_top's glue or ports (against eu_top.sdc), and fails on a connection that
+does not hold. It also lists each unit's outputs whose make synth arrival is
+later than their budget. On the netlist of commit 931248c it passed in about
+5 minutes over 17,256 connections, leaving out 420 glue paths that constants
+disable, and listed the outputs in the known issue "Unit outputs behind
+logic". The boundaries between eu_fft's parts are not checked, because make
+synth does not keep them. Part inputs driven by eu_fft's own logic take the
+register classes, since that logic is laid out only in the reduced build.
+
+The layouts in the table below were made with the earlier SDC, which gave
+every port 30% of the period on both sides, so they no longer sign off the
+block. Every unit and part must be laid out again with these budgets.
 
 The unit SDC launches every input from the ideal clock, so after the clock
 tree each input-to-flop path needs about the insertion delay as hold
@@ -548,7 +592,7 @@ weaknesses that a user should know of.
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 65 min 18 s on two cores (taskset to cores 0 and 1) at commit ba6e065, the code of the current commit, against the limit of 80 minutes, and passed. A layout of eu_fft ran on the other cores, and when the machine's memory ran short during make mutants the run was stopped for 2 min 52 s while a swap file was added, so about 62.5 minutes of it ran. Its mutant step reported 1,893 CPU seconds, about 15 minutes on two cores, of which the two top-level builds of M49 and its baseline take about 14 minutes of CPU. The margin to the limit is about 15 minutes. With all eight cores' jobs on an otherwise idle machine, the same code (commit 666f73e) passed in 32 min 8 s, two minutes above the aim of 30 minutes, where bc03af9 took 22 min 56 s. The formal step and the serial top-level builds of M49's baseline and mutant are the longest parts of it. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
-| Unit outputs behind logic | `make output_depth SYNTH_TOP=<unit>` (OpenSTA on the unit's make synth netlist, the 100 slowest paths to each output bit) finds these outputs to another unit, readies aside, behind more than four gate levels: eu_rd rsv_o (9 levels, 766 ps, from a client's address register), eu_ct cmd_o (8, 534 ps), eu_cfe out_o (5, 418 ps, its output FIFO's read mux), eu_thr cand_o (6, 529 ps, its queue's read mux), eu_pk cmd_valid_o (9, 528 ps), and eu_det smp_o, smp_valid_o and wr_beat_valid_o (5 to 7, from its snapshot buffer's read mux) and wr_beat_o and wr_cmd_o (11 and 6, from cfg_i's channel count). They were left as they are because every one of these units passes its layout (eu_cfe in the reduced build) with the unit SDC's output delay of 30% of the period. So do eu_nci done_o (5 levels, 349 ps, from the count of its write-out beat FIFO) and stall_o (6, 329 ps, from regions_used_q), and eu_cm busy_o (6, 398 ps, from the writer's cmd_rows_q), from the make synth netlists of b6e840b. eu_nci's layout runs with them. eu_job, eu_wr and eu_ang have none. |
+| Unit outputs behind logic | With the port budgets of the unit SDC, `make port_budget` finds eight unit outputs in the make synth netlist of commit 931248c that arrive later than their out_reg budget of 568.2 ps, so their units would fail their layouts. Each must be driven from a register, or shortened, in the RTL. eu_rd rsv_o arrives at 801.0 ps, 9 levels after a client's address register. eu_det wr_cmd_o arrives at 1,027.9 ps, 7 levels after cfg_i. eu_rd rsv_valid_o (951.1 ps) and cmd_ready_o (880.0 ps), eu_wr beat_ready_o (883.0 ps), eu_cm wr_cmd_valid_o (833.1 ps) and wr_beat_valid_o (836.4 ps) and eu_thr in_ready_o (826.7 ps) are 1 or 2 levels after flush_i, which arrives at 705.9 ps. A later class for these would move their receivers' inputs to in_late or in_feed, where eu_cm cell_ready_i (1,102 ps to its registers) would keep 55 ps and eu_wr cmd_valid_i (893 ps) and eu_dar cmd_ready_i (743 ps) would not fit. eu_job cfg_o meets its budget by 64 ps only (504 ps, one level with its fan-out buffers). Among the parts of eu_fft, a synthesis of eu_fft_dcw alone gives busy_next_o at 1,828 ps from cmd_ready_i (in_late, 12 levels) against its out_feed budget of 1,509 ps. In eu_fft that path ends at eu_fft's busy register and fits, so the part's boundary, not eu_fft, misses. eu_cfe_list has the input-to-output paths described with its layout rows. No unit has been laid out with these budgets. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
 | Equivalence of the rotation phase | The scaled rotation phase of eu_ang_in was not proved equivalent to the form before it as a whole. SymbiYosys proved, for each FFT size from 32 to 512 held for the whole trace and bins below D, that both forms keep the same control state and hold their phase registers in the scaled relation (k-induction), and that the rounded angle is the same for every bin, fold and F_c (a combinational check of the two forms' arithmetic as transcribed from the RTL). The induction that also carries the product register did not finish in 5 minutes with bitwuzla or in 400 s with abc pdr. The angle tests were compared instead. |
 | Repeated logic | The butterfly of eu_ang (eu_ang_bfly) repeats that of eu_fft (eu_fft_bfly) apart from its multiplier function and enable, and the log-power function is written in eu_thr, eu_ang_lq and eu_cm_upd. The unit testbenches of eu_fft, eu_ang and eu_cm each model eu_rd's window client. These were found with `duplicates` and left as they are.. The top-level case files of the block-floating-point cube (dv/model/eu_case_bfp.c) repeat case-building code of the other case files, and tb_fft repeats parts of its job checks. These were left as they are too |
