@@ -118,9 +118,9 @@ if {[dict size $units] == 0} {
   fail "no unit instances in $netlist"
 }
 
-# Each unit is timed alone with the unit SDC, as in its layout. Outputs and
-# inputs with negative slack here will fail the layout, which only adds
-# wires and the clock tree.
+# Each unit is timed alone with the unit SDC, as in its layout. An output or
+# input with negative slack here would fail the layout, which only adds
+# wires and the clock tree, so it fails the check.
 set budget [dict create]
 set late_ports {}
 foreach instance [lsort [dict keys $units]] {
@@ -202,6 +202,9 @@ foreach entry $late_ports {
           [expr {$period - $uncertainty - $max_delay}] $arrival $levels $start]
 }
 puts "Outputs later than their budget: $late_outputs"
+if {$late_outputs > 0} {
+  fail "$late_outputs unit outputs are later than their budget"
+}
 
 puts ""
 puts "Unit inputs whose paths to registers do not fit after their budget"
@@ -219,6 +222,9 @@ foreach entry $late_ports {
           $slack $levels $end]
 }
 puts "Inputs past their budget: $late_inputs"
+if {$late_inputs > 0} {
+  fail "$late_inputs unit inputs do not reach their registers within their budget"
+}
 
 # =============================================================================
 # Connections in eu_top

@@ -83,8 +83,8 @@ export MACRO_PLACE_HALO  = 2 2
 # slack after the repair that follows global routing.
 export HOLD_SLACK_MARGIN = 20
 
-# Input paths need the clock insertion delay as hold padding, which can take
-# more buffers than the resizer's default budget (see hold_budget.tcl).
+# Port delays follow the unit's clock tree, and hold repair may take more
+# buffers than the resizer's default budget (see repair.tcl).
 export EU_HOLD_BUFFERS     ?= 60
-export PRE_CTS_TCL          = $(EU_ROOT)/syn/pnr/hold_budget.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(EU_ROOT)/syn/pnr/hold_budget.tcl
+export PRE_CTS_TCL          = $(EU_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(EU_ROOT)/syn/pnr/repair.tcl

@@ -26,16 +26,22 @@ set_clock_uncertainty $clk_uncertainty [get_clocks clk_i]
 # wires and the delay of any glue between the units, it must arrive no later
 # than the receiver's input delay (make port_budget checks every
 # connection). in_feed is 2.5 percent later than that so that readies can
-# pass the window client's glue. Outputs hold for 5 percent of the period,
-# the minimum every input assumes.
+# pass the window client's glue. Outputs need not hold past the clock edge,
+# and inputs take that minimum, so hold padding falls on the receiver.
+# out_next is for a part of eu_fft whose output is the next state of one of
+# eu_fft's own registers. The delays count from the clock port until the
+# unit's clock tree exists, and from then on from the clock pin of its median
+# register (io_latency.tcl), because in eu_top the registers on both sides of
+# a connection get the clock at the block's one insertion delay.
 #   class      max     min
 set unit_classes {
-  in_reg    {0.30   0.05}
-  in_late   {0.50   0.05}
-  in_feed   {0.725  0.05}
-  out_reg   {0.75  -0.05}
-  out_late  {0.55  -0.05}
-  out_feed  {0.35  -0.05}
+  in_reg    {0.30   0.0}
+  in_late   {0.50   0.0}
+  in_feed   {0.725  0.0}
+  out_reg   {0.75   0.0}
+  out_late  {0.55   0.0}
+  out_feed  {0.35   0.0}
+  out_next  {0.05   0.0}
 }
 set unit_wire_share 0.05
 
@@ -199,7 +205,7 @@ set unit_ports {
                range_start_i tag_i take_i x0_i x1_i}
     in_late   {cmd_ready_i}
     out_reg   {beat_o beat_valid_o busy_o cmd_o cmd_valid_o room_o}
-    out_feed  {busy_next_o}
+    out_next  {busy_next_o}
   }
   eu_cfe_list {
     in_reg    {base_i enter_lag_i enter_lead_i last_i pair_i refill_i update_i}
