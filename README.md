@@ -365,45 +365,51 @@ of the period.
 
 | Class | Maximum delay | Minimum delay | Ports |
 |---|---|---|---|
-| out_reg | 75 (due by 25) | -5 | Outputs from a register through little logic |
-| out_late | 55 (due by 45) | -5 | Outputs behind logic or with a path from an in_reg input |
-| out_feed | 35 (due by 65) | -5 | Outputs with a path from an in_late input |
-| in_reg | 30 | 5 | Inputs driven straight by out_reg outputs |
-| in_late | 50 | 5 | Inputs driven by out_late outputs, through eu_top's glue or from eu_top's ports |
-| in_feed | 72.5 | 5 | Inputs driven by out_feed outputs |
+| out_reg | 75 (due by 25) | 0 | Outputs from a register through little logic |
+| out_late | 55 (due by 45) | 0 | Outputs behind logic or with a path from an in_reg input |
+| out_feed | 35 (due by 65) | 0 | Outputs with a path from an in_late input |
+| out_next | 5 | 0 | Outputs of a part of eu_fft that are the next state of one of eu_fft's registers |
+| in_reg | 30 | 0 | Inputs driven straight by out_reg outputs |
+| in_late | 50 | 0 | Inputs driven by out_late outputs, through eu_top's glue or from eu_top's ports |
+| in_feed | 72.5 | 0 | Inputs driven by out_feed outputs |
 
 A connection holds when the sender's output is due (the period less the
 20 ps of clock uncertainty and its output delay), plus 5% of the period for
 eu_top's unrouted wires and the make synth delay of any glue between them,
-no later than the receiver's input delay, and when every output holds for
-the receiver's minimum input delay. in_feed leaves 2.5% for the glue on the
-readies of the window client. Inputs fed by registers keep the 30% with
-which the layouts below were made, and the reset keeps 30% and 5%, because
-eu_top.sdc leaves it untimed. The budgets assume that the assembled block
-delivers the clock to every unit within the 20 ps of uncertainty.
+no later than the receiver's input delay. in_feed leaves 2.5% for the glue on
+the readies of the window client. Outputs need not hold past the clock edge
+and inputs assume no later minimum, so the hold padding of a connection is
+the receiver's. The reset keeps 30% and 5%, because eu_top.sdc leaves it
+untimed.
+
+Until a unit's clock tree exists, the port delays count from the clock
+port. From the clock tree on, syn/pnr/repair.tcl moves every port delay onto
+the clock pin of the unit's median register (io_latency.tcl) before each
+timing repair, so that inputs launch, and outputs are captured, at the
+unit's own insertion delay at each corner. In eu_top the registers on both
+sides of a connection get the clock at the block's insertion delay, and the
+budgets assume that the assembled block delivers it to every unit within the
+20 ps of uncertainty. The skew between a unit's registers and its median
+register counts against the unit's own paths. repair.tcl also raises the
+resizer's buffer budget for hold repair from 20 to 60 percent, set per unit
+by PNR_HOLD_BUFFERS_<unit> in syn/pnr.mk.
 
 `make port_budget` (OpenSTA, outside the test command) reads the unit SDC on
 the ports of every layout leaf of PNR_LEAVES and fails on an error or on a
-port without a maximum and a minimum delay. It then walks every net of the
-hierarchical make synth netlist between two units, or between a unit and
-eu_top's glue or ports (against eu_top.sdc), and fails on a connection that
-does not hold. It also lists each unit's outputs whose make synth arrival is
-later than their budget. On the netlist of commit 931248c it passed in about
-5 minutes over 17,256 connections, leaving out 420 glue paths that constants
-disable, and listed the outputs in the known issue "Unit outputs behind
-logic". The boundaries between eu_fft's parts are not checked, because make
-synth does not keep them. Part inputs driven by eu_fft's own logic take the
-register classes, since that logic is laid out only in the reduced build.
+port without a maximum and a minimum delay. It times each unit of the
+hierarchical make synth netlist alone with the unit SDC and fails on an
+output later than its budget or an input whose path to a register does not
+fit after its budget. It then walks every net between two units, or between
+a unit and eu_top's glue or ports (against eu_top.sdc), and fails on a
+connection that does not hold. Glue paths that constants disable are listed
+and not checked. The boundaries between eu_fft's parts are not checked,
+because make synth does not keep them. Part inputs driven by eu_fft's own
+logic take the register classes, since that logic is laid out only in the
+reduced build.
 
 The layouts in the table below were made with the earlier SDC, which gave
-every port 30% of the period on both sides, so they no longer sign off the
-block. Every unit and part must be laid out again with these budgets.
-
-The unit SDC launches every input from the ideal clock, so after the clock
-tree each input-to-flop path needs about the insertion delay as hold
-padding. syn/pnr/hold_budget.tcl raises the resizer's buffer budget for hold
-repair from 20 to 60 percent, without changing a constraint. eu_ct needed
-6,777 hold buffers, and the cell counts below include such buffers.
+every port 30% of the period on both sides from the ideal clock, so they no
+longer sign off the block.
 
 The layout runs are listed below. Run times were taken with up to eight
 layouts and the test suite sharing one 8-core machine. Runs that were
@@ -458,10 +464,10 @@ equal the values it used before, and `make synth SYNTH_TOP=eu_ct` of commit
 compared with cmp), so the eu_ct row above stands for the current RTL.
 
 The runs at commits 82adbdc, a3fb3f6, 27af0d9, de9deec, be3bf94, b6e840b,
-7ac0465 and f81f6ff and the eu_ct run used hold_budget.tcl. The runs at 51edbfe and bbac941 came before it, and
+7ac0465 and f81f6ff and the eu_ct run used the raised hold-repair buffer budget. The runs at 51edbfe and bbac941 came before it, and
 none of them reached the default buffer budget, so the setting does not
 change them. eu_ct's clock-tree step first stopped at the default budget and
-was continued from placement with hold_budget.tcl, and its detailed routing
+was continued from placement with the raised budget, and its detailed routing
 was run again from global routing after the machine ran out of memory. The
 eu_pk run was stopped by the memory limit and continued from a saved step.
 The eu_cfe run was paused for global routing and continued from the clock
