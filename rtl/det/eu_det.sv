@@ -513,10 +513,13 @@ module eu_det
   // snapshot follows the record, so acknowledgements keep alternating.
 
   wr_state_e                 wr_state_q;
+  wr_state_e                 wr_state_d;
   logic      [ AxiAddrW-1:0] rec_addr_q;
   logic      [ AxiAddrW-1:0] snap_addr_q;
   logic      [ AxiAddrW-1:0] rec_step;
   logic      [ WrBeatsW-1:0] snap_beats;
+  logic      [ WrBeatsW-1:0] rec_beats;
+  logic      [ WrBeatsW-1:0] cmd_beats_q;
   logic      [ WrBeatsW-1:0] beat_q;
   logic      [ AxiStrbW-1:0] last_strb;
   logic                      snap_last;
@@ -531,6 +534,7 @@ module eu_det
 
   assign dar_ready = !cfg_i.dar_en || merge_valid;
   assign snap_beats = WrBeatsW'((ChanCntW'(3) + cfg_i.channels) >> 2);
+  assign rec_beats = cfg_i.ang_en ? WrBeatsW'(2) : WrBeatsW'(1);
   assign snap_last = (beat_q == snap_beats - 1'b1);
   assign snap_ready = !cfg_i.ang_en || held_full;
   assign rec_step = cfg_i.ang_en ? AxiAddrW'(RecBytesAng) : AxiAddrW'(RecBytes);
@@ -552,55 +556,68 @@ module eu_det
     endcase
   end
 
+  always_comb begin
+    wr_state_d = wr_state_q;
+    unique case (wr_state_q)
+      WrIdle: begin
+        if (head_valid && dar_ready && !halt_q && 32'(outstanding_q) <= OutstandMax) begin
+          if (!cfg_i.snap_en) begin
+            wr_state_d = WrRecCmd;
+          end else if (snap_ready) begin
+            wr_state_d = WrSnapCmd;
+          end
+        end
+      end
+      WrSnapCmd: begin
+        if (wr_cmd_take) begin
+          wr_state_d = WrSnapBeat;
+        end
+      end
+      WrSnapBeat: begin
+        if (wr_beat_take && snap_last) begin
+          wr_state_d = WrRecCmd;
+        end
+      end
+      WrRecCmd: begin
+        if (wr_cmd_take) begin
+          wr_state_d = WrRecBeat;
+        end
+      end
+      WrRecBeat: begin
+        if (wr_beat_take) begin
+          wr_state_d = cfg_i.ang_en ? WrRecAngle : WrIdle;
+        end
+      end
+      default: begin
+        if (wr_beat_take) begin
+          wr_state_d = WrIdle;
+        end
+      end
+    endcase
+    if (flush_i) begin
+      wr_state_d = WrIdle;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_state_q <= WrIdle;
       beat_q     <= '0;
-    end else if (flush_i) begin
-      wr_state_q <= WrIdle;
-      beat_q     <= '0;
     end else begin
-      unique case (wr_state_q)
-        WrIdle: begin
-          if (head_valid && dar_ready && !halt_q && 32'(outstanding_q) <= OutstandMax) begin
-            if (!cfg_i.snap_en) begin
-              wr_state_q <= WrRecCmd;
-            end else if (snap_ready) begin
-              wr_state_q <= WrSnapCmd;
-            end
-          end
-        end
-        WrSnapCmd: begin
-          if (wr_cmd_take) begin
-            wr_state_q <= WrSnapBeat;
-            beat_q     <= '0;
-          end
-        end
-        WrSnapBeat: begin
-          if (wr_beat_take) begin
-            beat_q <= beat_q + 1'b1;
-            if (snap_last) begin
-              wr_state_q <= WrRecCmd;
-            end
-          end
-        end
-        WrRecCmd: begin
-          if (wr_cmd_take) begin
-            wr_state_q <= WrRecBeat;
-          end
-        end
-        WrRecBeat: begin
-          if (wr_beat_take) begin
-            wr_state_q <= cfg_i.ang_en ? WrRecAngle : WrIdle;
-          end
-        end
-        default: begin
-          if (wr_beat_take) begin
-            wr_state_q <= WrIdle;
-          end
-        end
-      endcase
+      wr_state_q <= wr_state_d;
+      if (flush_i || (wr_state_q == WrSnapCmd && wr_cmd_take)) begin
+        beat_q <= '0;
+      end else if (wr_state_q == WrSnapBeat && wr_beat_take) begin
+        beat_q <= beat_q + 1'b1;
+      end
     end
+  end
+
+  // wr_cmd_o is due early in the cycle, so the command length is loaded with
+  // the state that offers it and never decoded from cfg_i behind the port.
+  // cfg_i changes only while the unit is idle, long before a command.
+  always_ff @(posedge clk_i) begin
+    cmd_beats_q <= (wr_state_d == WrSnapCmd) ? snap_beats : rec_beats;
   end
 
   always_ff @(posedge clk_i) begin
@@ -649,12 +666,12 @@ module eu_det
       WrSnapCmd: begin
         wr_cmd_valid_o = 1'b1;
         wr_cmd_o.addr  = snap_addr_q;
-        wr_cmd_o.beats = snap_beats;
+        wr_cmd_o.beats = cmd_beats_q;
       end
       WrRecCmd: begin
         wr_cmd_valid_o = !cfg_i.ang_en || res_valid_i;
         wr_cmd_o.addr  = rec_addr_q;
-        wr_cmd_o.beats = cfg_i.ang_en ? WrBeatsW'(2) : WrBeatsW'(1);
+        wr_cmd_o.beats = cmd_beats_q;
       end
       default: ;
     endcase
@@ -769,6 +786,9 @@ module eu_det
   `EU_ASSERT(gather_only, cmd_valid_o |-> gather_en || cfg_i.dar_en)
   `EU_ASSERT_STABLE_HS(gather_stable, cmd_valid_o, cmd_ready_i || flush_i, cmd_o)
   `EU_ASSERT_STABLE_HS(wr_cmd_stable, wr_cmd_valid_o, wr_cmd_ready_i || flush_i, wr_cmd_o)
+  `EU_ASSERT(
+      wr_cmd_beats_current,
+      wr_cmd_valid_o |-> wr_cmd_o.beats == ((wr_state_q == WrSnapCmd) ? snap_beats : rec_beats))
   `EU_ASSERT_STABLE_HS(wr_beat_stable, wr_beat_valid_o, wr_beat_ready_i || flush_i, wr_beat_o)
 
   // Angle results and write order
