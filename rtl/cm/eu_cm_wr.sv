@@ -446,7 +446,10 @@ module eu_cm_wr
     end
   end
 
-  assign wr_cmd_valid_o  = cmd_valid_q && !flush_i;
+  // Both valids are due early, so flush_i stays out of them. In the first
+  // cycle of a flush eu_wr takes no command and drops any beat it takes, and
+  // the flush clears every count here that a handshake would move.
+  assign wr_cmd_valid_o  = cmd_valid_q;
   assign wr_cmd_o.addr   = {cmd_addr_q, 4'b0000};
   assign wr_cmd_o.beats  = WrBeatsW'(cmd_beats_q);
   assign cmd_fire        = wr_cmd_valid_o && wr_cmd_ready_i;
@@ -455,7 +458,7 @@ module eu_cm_wr
   // Beats
   // ===========================================================================
 
-  assign wr_beat_valid_o = (owed_q != '0) && (out_count_q != '0) && !flush_i;
+  assign wr_beat_valid_o = (owed_q != '0) && (out_count_q != '0);
   assign beat_fire       = wr_beat_valid_o && wr_beat_ready_i;
 
   always_comb begin
@@ -520,6 +523,7 @@ module eu_cm_wr
       beat_stable,
       wr_beat_valid_o && !wr_beat_ready_i && !flush_i |=> flush_i || (wr_beat_valid_o && $stable
       (wr_beat_o)))
+  `EU_ASSERT(flush_withdraws, flush_i |=> !wr_cmd_valid_o && !wr_beat_valid_o)
   `EU_ASSERT(word_has_room, word_valid_i |-> room_o || flush_i)
   `EU_ASSERT(cmd_after_beats, cmd_fire |-> owed_q == '0)
   `EU_ASSERT(cmd_beats_held, cmd_valid_q |-> 32'(cmd_beats_q) + 32'(owed_q) <= 32'(complete_q))

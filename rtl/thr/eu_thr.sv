@@ -71,7 +71,10 @@ module eu_thr
   logic                queue_push;
   logic                queue_skip;
 
-  assign in_ready_o = flush_i || (live_q && (pending_q < PendingW'(QueueDepth)));
+  // in_ready_o is due early, so flush_i stays out of it. In the first cycle
+  // of a flush eu_cm takes no cell and clears its output whatever ready is,
+  // and from the second cycle pending_q is clear and ready high.
+  assign in_ready_o = live_q && (pending_q < PendingW'(QueueDepth));
   assign accept     = in_valid_i && in_ready_o && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -393,6 +396,7 @@ module eu_thr
   `EU_ASSERT_STABLE_HS(dec_stable, dec_valid_o, dec_ready_i || flush_i, dec_o)
   `EU_ASSERT_STABLE_HS(cand_stable, cand_valid_o, cand_ready_i || flush_i, cand_o)
   `EU_ASSERT(pending_bounded, pending_q <= PendingW'(QueueDepth))
+  `EU_ASSERT(ready_after_flush, flush_i |=> in_ready_o)
   `EU_ASSERT(queue_within_pending, queue_count <= pending_q)
   `EU_ASSERT(push_has_room, queue_push |-> queue_ready)
   `EU_ASSERT(pop_has_credit, (queue_pop || queue_skip) |-> (pending_q != '0))

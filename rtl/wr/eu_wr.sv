@@ -233,19 +233,21 @@ module eu_wr
   // Client beats
   // ===========================================================================
 
-  // During a flush every beat offered is taken and dropped.
+  // flush_i is kept out of beat_ready_o, which is due early. In the first
+  // cycle of a flush the owner can still be taken, and push drops its beat.
+  // Every client clears its beats on a flush whether or not its handshake
+  // happened, and offers none from the flush's second cycle.
 
   wr_beat_t own_beat;
+  logic     own_ready;
 
-  assign own_beat = beat_i[own_client_q];
-  assign push     = own_valid_q && beat_valid_i[own_client_q] && !flush_i && data_ready
-                  && ((own_left_q != BurstW'(1)) || queue_ready);
+  assign own_beat  = beat_i[own_client_q];
+  assign own_ready = own_valid_q && data_ready && ((own_left_q != BurstW'(1)) || queue_ready);
+  assign push      = own_ready && beat_valid_i[own_client_q] && !flush_i;
 
   always_comb begin
     beat_ready_o = '0;
-    if (flush_i) begin
-      beat_ready_o = {WrClients{live_q}};
-    end else if (own_valid_q && data_ready && ((own_left_q != BurstW'(1)) || queue_ready)) begin
+    if (own_ready) begin
       beat_ready_o[own_client_q] = 1'b1;
     end
   end
@@ -499,6 +501,7 @@ module eu_wr
   `EU_ASSERT(beat_last_matches,
              push |-> (own_beat.last == ((own_left_q == BurstW'(1)) && own_cmd_last_q)))
   `EU_ASSERT(ack_one_client, $onehot0(ack_valid_o))
+  `EU_ASSERT(flush_withdraws_beats, flush_i |=> !flush_i || (beat_valid_i == '0))
 
   for (genvar client = 0; client < WrClients; client++) begin : gen_client_checks
     `EU_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i[client])
