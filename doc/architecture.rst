@@ -82,9 +82,12 @@ eu_dar   Doppler ambiguity resolution: hypothesis bins, cell reads through
 
 Every unit interface is a valid/ready stream or a command and response pair
 of packed structs from eu_pkg. A payload is held stable while valid is high
-and ready is low, except that a flush withdraws a waiting payload from its
-first cycle. No unit accepts new work while flush is high, and a unit must
-not see flush fall before its idle output is high.
+and ready is low, except that a flush withdraws every waiting payload from
+its second cycle. Valids and readies due early in the cycle are not gated by
+flush, so a handshake can still happen in the flush's first cycle. It is
+void, because both sides give the flush priority over it. No unit starts
+new work while flush is high, and a unit must not see flush fall before its
+idle output is high.
 
 2.1 Job control
 ---------------
@@ -125,6 +128,13 @@ error. R beats go straight into the packer, which holds up to three
 elements per client. The desc, window and row clients fetch one run and
 the gather client walks two dimensions, so their burst generators keep only
 the state they use.
+
+Each generator registers the shape of its next burst (the element count and
+whether the burst ends its run) when it takes a command and when it issues a
+burst, so the reservation and the command ready leave eu_rd from flops and
+neither is gated by flush. The flush clears every generator at its first
+edge, so the command ready of an idle generator stays high through the
+flush. No client presents a command after the flush's first cycle.
 
 =========  ========  ===============================================
 Client     Unit      Use
@@ -210,8 +220,8 @@ a bank waits in a short queue, and the FFT read has priority.
 
 A flush clears the slot credits, the read and write positions and the
 output queue of eu_ct in one cycle. eu_ct accepts no reservation while
-flush is high, so eu_rd may withdraw a waiting reservation from the first
-cycle of the flush.
+flush is high, so a reservation that eu_rd still offers in the first cycle
+of the flush is never taken.
 
 3.2 FFT
 -------

@@ -623,7 +623,7 @@ module eu_ct
   `EU_ASSERT_STABLE_HS(cmd_stable, cmd_valid_o, cmd_ready_i || flush_i, cmd_o)
   `EU_ASSERT_STABLE_HS(out_stable, out_valid_o, out_ready_i || flush_i, out_o)
 
-  // eu_rd withdraws a waiting reservation in the first cycle of a flush,
+  // eu_rd withdraws a waiting reservation from the second cycle of a flush,
   // which is legal because none is accepted while flush is high
   `EU_ASSERT(rsv_stable,
              rsv_valid_i && !rsv_ready_o && !flush_i |=> flush_i || (rsv_valid_i && $stable(rsv_i)))

@@ -34,7 +34,7 @@ module eu_rd_gen
   localparam int unsigned BurstW = 5;  // 1 to 16 beats
   localparam int unsigned SpanW = RunElemW + 1;
   localparam int unsigned Runs1W = 10;
-  localparam logic [BurstW-1:0] MaxBeats = BurstW'(MaxBurst);
+  localparam int unsigned WindowElems = MaxBurst * BeatElems;
 
   // ===========================================================================
   // Command and walk state
@@ -57,9 +57,12 @@ module eu_rd_gen
   logic [ StrideW-1:0] stride2_q;
   logic                gather_q;
 
-  assign cmd_ready_o = live_i && !flush_i && !active_q;
+  // flush_i is kept out of both ports so that they come from flops. A
+  // handshake in a flush is void, because the flush clears active_q and
+  // reserved_q first and every client clears its own side.
+  assign cmd_ready_o = live_i && !active_q;
   assign accept      = cmd_valid_i && cmd_ready_o;
-  assign rsv_valid_o = active_q && !reserved_q && !flush_i;
+  assign rsv_valid_o = active_q && !reserved_q;
   assign reserve     = rsv_valid_o && rsv_ready_i;
   assign req_o       = reserved_q && !flush_i;
   assign busy_o      = active_q;
@@ -70,24 +73,41 @@ module eu_rd_gen
 
   // A burst starts at the beat holding the next element and stops at the end
   // of the run, after 16 beats or at the 4-KB page end, whichever is first.
+  // Its shape is registered, so rsv_o and the issue path start at a flop.
 
-  logic [         1:0] lane;
-  logic [  BurstW-1:0] cap;
-  logic [   SpanW-1:0] span;
-  logic [   SpanW-1:0] cap_elems;
-  logic                fits;
-  logic [  BurstW-1:0] beats;
-  logic [RsvElemW-1:0] elems;
-  logic                more_inner;
-  logic                more_outer;
+  typedef struct packed {
+    logic                fits;
+    logic [RsvElemW-1:0] room;
+  } shape_t;
 
+  // room counts the elements from the first one to the limit, 16 beats on
+  // from its beat or the page end if that is nearer
+  function automatic shape_t burst_shape(input logic [11:2] word, input logic [RunElemW-1:0] left);
+    logic   [       5:0] offset;
+    logic   [RsvElemW:0] reach;
+    shape_t              shape;
+
+    offset     = (word[11:8] == 4'hF) ? word[7:2] : {4'b0000, word[3:2]};
+    reach      = (RsvElemW + 1)'(left[RsvElemW-1:0]) + (RsvElemW + 1)'(offset);
+    shape.fits = (left[RunElemW-1:RsvElemW] == '0) && (reach <= (RsvElemW + 1)'(WindowElems));
+    shape.room = RsvElemW'(WindowElems) - RsvElemW'(offset);
+    return shape;
+  endfunction
+
+  shape_t                shape_q;
+  logic   [         1:0] lane;
+  logic                  fits;
+  logic   [  BurstW-1:0] beats;
+  logic   [RsvElemW-1:0] elems;
+  logic                  more_inner;
+  logic                  more_outer;
+
+  // A burst cut short by 16 beats or the page end fills its last beat, so
+  // the beat count of every burst follows from its elements and first lane.
   assign lane        = addr_q[3:2];
-  assign cap         = (addr_q[11:8] == 4'hF) ? MaxBeats - BurstW'(addr_q[7:4]) : MaxBeats;
-  assign span        = SpanW'(left_q) + SpanW'(lane);
-  assign cap_elems   = SpanW'({cap, 2'b00});
-  assign fits        = (span <= cap_elems);
-  assign beats       = fits ? BurstW'((span + SpanW'(3)) >> 2) : cap;
-  assign elems       = fits ? RsvElemW'(left_q) : RsvElemW'(cap_elems - SpanW'(lane));
+  assign fits        = shape_q.fits;
+  assign elems       = fits ? RsvElemW'(left_q) : shape_q.room;
+  assign beats       = BurstW'((SpanW'(elems) + SpanW'(lane) + SpanW'(3)) >> 2);
   assign more_inner  = (Dims > 1) && (inner_left_q != '0);
   assign more_outer  = (Dims > 2) && (outer_left_q != '0);
 
@@ -114,7 +134,7 @@ module eu_rd_gen
 
   always_comb begin
     step_base = {addr_q[AxiAddrW-1:4], 4'b0000};
-    step      = AxiAddrW'({cap, 4'b0000});
+    step      = AxiAddrW'({beats, 4'b0000});
     if (fits && more_inner) begin
       step_base = run_addr_q;
       step      = AxiAddrW'(stride1_q);
@@ -125,6 +145,27 @@ module eu_rd_gen
   end
 
   assign step_sum = step_base + step;
+
+  // ===========================================================================
+  // Burst shape register
+  // ===========================================================================
+
+  // The command arrives late in the cycle, so it has a copy of the shape
+  // logic of its own, away from the step adder.
+
+  logic [RunElemW-1:0] left_rest;
+  logic [RunElemW-1:0] next_left;
+
+  assign left_rest = left_q - RunElemW'(elems);
+  assign next_left = (fits && (more_inner || more_outer)) ? run_elems_q : left_rest;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      shape_q <= burst_shape(cmd_i.addr[11:2], cmd_i.run_elems);
+    end else if (issue_i) begin
+      shape_q <= burst_shape(step_sum[11:2], next_left);
+    end
+  end
 
   // ===========================================================================
   // Control state
@@ -172,7 +213,7 @@ module eu_rd_gen
     end else if (issue_i) begin
       if (!fits) begin
         addr_q <= step_sum;
-        left_q <= left_q - RunElemW'(elems);
+        left_q <= left_rest;
       end else if (more_inner) begin
         addr_q       <= step_sum;
         run_addr_q   <= step_sum;
@@ -201,8 +242,8 @@ module eu_rd_gen
   // A flush may withdraw a request, so the rule holds only outside one
   `EU_ASSERT(cmd_stable,
              cmd_valid_i && !cmd_ready_o && !flush_i |=> flush_i || (cmd_valid_i && $stable(cmd_i)))
-  `EU_ASSERT(rsv_stable,
-             rsv_valid_o && !rsv_ready_i && !flush_i |=> flush_i || (rsv_valid_o && $stable(rsv_o)))
+  `EU_ASSERT(rsv_stable, rsv_valid_o && !rsv_ready_i && !flush_i |=> rsv_valid_o && $stable(rsv_o))
+  `EU_ASSERT(rsv_flush_end, flush_i |=> !rsv_valid_o && !req_o)
   `EU_ASSERT(cmd_elements,
              accept |-> (cmd_i.run_elems != '0) && (cmd_i.runs1 != '0) && (cmd_i.runs2 != '0))
   `EU_ASSERT(cmd_run_size, accept |-> (32'(cmd_i.run_elems) <= 2 * MaxRange))
@@ -210,10 +251,12 @@ module eu_rd_gen
              accept |-> ((Dims > 1) || (cmd_i.runs1 == 10'd1)) && ((Dims > 2) || (cmd_i.runs2 == 1)))
   `EU_ASSERT(cmd_word_aligned, accept |-> (cmd_i.addr[1:0] == 2'b00))
   `EU_ASSERT(issue_reserved, issue_i |-> reserved_q)
+  `EU_ASSERT(reserved_active, reserved_q |-> active_q)
   `EU_ASSERT(burst_elements, active_q |-> (elems != '0) && (32'(elems) <= MaxBurst * BeatElems))
   `EU_ASSERT(burst_in_page, active_q |-> (32'(addr_q[11:4]) + 32'(beats) <= PageBytes / BeatBytes))
-  `EU_ASSERT(burst_beats, active_q |-> (beats != '0) && (beats <= MaxBeats))
+  `EU_ASSERT(burst_beats, active_q |-> (beats != '0) && (32'(beats) <= MaxBurst))
   `EU_ASSERT(run_left_nonzero, active_q |-> (left_q != '0))
   `EU_ASSERT(gather_single_beat, active_q && (run_elems_q == RunElemW'(1)) |-> (beats == 1))
+  `EU_ASSERT(shape_of_walk, active_q |-> (shape_q == burst_shape(addr_q[11:2], left_q)))
 
 endmodule

@@ -11,6 +11,7 @@ module tb_rd;
   localparam int unsigned RegionShift = 24;
   localparam logic [AxiAddrW-1:0] FaultZone = 40'h80_0000;
   localparam int unsigned DrainLimit = 400000;
+  localparam int unsigned HandshakeWait = 2000;
   localparam int unsigned MinBeats = 20000;
   localparam int unsigned MinFaults = 50;
   localparam real MinRate = 8.0;
@@ -149,6 +150,8 @@ module tb_rd;
   int unsigned                   faults_checked;
   int unsigned                   commands_done;
   int unsigned                   flush_bursts;
+  int unsigned                   flush_cmds;
+  int unsigned                   flush_rsvs;
   longint unsigned               cycle;
 
   task automatic fail(input string text);
@@ -472,6 +475,9 @@ module tb_rd;
 
         // reservations
         if (rsv_valid[client] && rsv_ready[client]) begin
+          if (flush) begin
+            flush_rsvs++;
+          end
           if (want_rsv[client].size() == 0) begin
             fail($sformatf("client %0d: unexpected reservation", client));
           end else begin
@@ -494,6 +500,9 @@ module tb_rd;
 
         // commands
         if (cmd_valid[client] && cmd_ready[client]) begin
+          if (flush) begin
+            flush_cmds++;
+          end
           expect_command(RdClientW'(client), cmd[client]);
           directed_pending = 1'b0;
           if (throughput_mode) begin
@@ -684,8 +693,10 @@ module tb_rd;
       if (!rready && !rready_prev && live_prev) begin
         fail("rready low for two cycles");
       end
-      if (flush && rsv_valid != '0) begin
-        fail("reservation offered during flush");
+      // eu_rd's state takes the flush at the first edge, and a reservation
+      // taken before it is void
+      if (flush && flush_prev && rsv_valid != '0) begin
+        fail("reservation offered after the first cycle of a flush");
       end
     end else if (!live_prev && in_reset_prev) begin
       if (arvalid || rready || cmd_ready != '0 || rsv_valid != '0 || data_valid != '0) begin
@@ -738,12 +749,29 @@ module tb_rd;
   endtask
 
   task automatic do_flush();
+    @(negedge clk);
+    hold_flush();
+  endtask
+
+  // The flush is raised where a command or a reservation is about to be
+  // taken, so that the handshake falls in its first cycle
+  task automatic flush_on_handshake(input bit on_command);
+    int unsigned waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (waited < HandshakeWait &&
+               (on_command ? (cmd_valid & cmd_ready) : (rsv_valid & rsv_ready)) == '0);
+    hold_flush();
+  endtask
+
+  task automatic hold_flush();
     int unsigned waited;
     int unsigned bursts_at_start;
     bursts_at_start = flush_bursts;
-    @(negedge clk);
-    flush  = 1'b1;
-    waited = 0;
+    flush           = 1'b1;
+    waited          = 0;
     while (!idle && waited < DrainLimit) begin
       @(negedge clk);
       waited++;
@@ -872,6 +900,8 @@ module tb_rd;
     faults_checked  = 0;
     commands_done   = 0;
     flush_bursts    = 0;
+    flush_cmds      = 0;
+    flush_rsvs      = 0;
     tput_elems      = 0;
     outstanding_max = 0;
     for (int client = 0; client < Clients; client++) begin
@@ -903,6 +933,16 @@ module tb_rd;
     traffic(5000);
     drain("after flush");
 
+    // flushes on a command and on a reservation
+    settings(90, 90, 90, 1, 20, 0);
+    for (int round = 0; round < 40; round++) begin
+      enable = '1;
+      repeat (20 + $urandom % 300) @(negedge clk);
+      flush_on_handshake(round[0]);
+    end
+    traffic(5000);
+    drain("after flushes on handshakes");
+
     // reset in mid-traffic
     for (int round = 0; round < 3; round++) begin
       enable = '1;
@@ -927,8 +967,12 @@ module tb_rd;
 
     $display("tb_rd: %0d errors, %0d beats, %0d bursts, %0d faults, %0d commands", errors,
              beats_checked, bursts_checked, faults_checked, commands_done);
+    $display("tb_rd: %0d commands and %0d reservations taken in a flush", flush_cmds, flush_rsvs);
     if (beats_checked < MinBeats || faults_checked < MinFaults) begin
       fail("too few checks");
+    end
+    if (flush_cmds == 0 || flush_rsvs == 0) begin
+      fail("no handshake in a flush");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
