@@ -64,6 +64,13 @@ pnr_floorplan = $(if $(PNR_UTILIZATION_$1),CORE_UTILIZATION=$(PNR_UTILIZATION_$1
 PNR_UTILIZATION_eu_fft_delay64  := 15
 PNR_UTILIZATION_eu_fft_delay128 := 15
 
+# In these parts the input pairs go straight to the data pins of one small
+# register file, and the hold padding of those pins takes more buffers than
+# 60 percent of their few hundred cells.
+PNR_HOLD_BUFFERS_eu_fft_delay8  := 100
+PNR_HOLD_BUFFERS_eu_fft_delay16 := 100
+PNR_HOLD_BUFFERS_eu_fft_delay32 := 100
+
 # eu_fft whole in the reduced build routed with no overflow at the default
 # density, but the incremental global route after timing repair then stopped
 # on congestion (GRT-0232), so its cells are spread further.
