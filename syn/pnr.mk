@@ -54,10 +54,12 @@ pnr_params = $(strip $(if $(filter eu_fft_stage%,$1),Stage $(1:eu_fft_stage%=%),
 #   PNR_DENSITY_<part>      placement density
 #   PNR_HALO_<part>         macro halo, x and y in um
 #   PNR_HOLD_BUFFERS_<part> hold-repair buffer budget, percent of the cells
+#   PNR_SETUP_MARGIN_<part> setup slack kept in timing repair, ps
 pnr_floorplan = $(if $(PNR_UTILIZATION_$1),CORE_UTILIZATION=$(PNR_UTILIZATION_$1)) \
                 $(if $(PNR_DENSITY_$1),PLACE_DENSITY=$(PNR_DENSITY_$1)) \
                 $(if $(PNR_HALO_$1),MACRO_PLACE_HALO="$(PNR_HALO_$1)") \
-                $(if $(PNR_HOLD_BUFFERS_$1),EU_HOLD_BUFFERS=$(PNR_HOLD_BUFFERS_$1))
+                $(if $(PNR_HOLD_BUFFERS_$1),EU_HOLD_BUFFERS=$(PNR_HOLD_BUFFERS_$1)) \
+                $(if $(PNR_SETUP_MARGIN_$1),SETUP_SLACK_MARGIN=$(PNR_SETUP_MARGIN_$1))
 
 # One register-file macro (28 and 33.6 um tall) is nearly all of these parts,
 # so the square core that 40 percent gives is shorter than the macro.
@@ -70,6 +72,11 @@ PNR_UTILIZATION_eu_fft_delay128 := 15
 PNR_HOLD_BUFFERS_eu_fft_delay8  := 100
 PNR_HOLD_BUFFERS_eu_fft_delay16 := 100
 PNR_HOLD_BUFFERS_eu_fft_delay32 := 100
+
+# eu_fft_delay32's swap select fans out to 64 output multiplexers, and
+# detailed routing took 17.7 ps from the +3.2 ps that timing repair left
+# after global routing on that path.
+PNR_SETUP_MARGIN_eu_fft_delay32 := 40
 
 # eu_fft whole in the reduced build routed with no overflow at the default
 # density, but the incremental global route after timing repair then stopped
