@@ -170,8 +170,8 @@ cycle, on every channel.
 | Growth of the block for clutter-map CFAR (eu_cm and its additions to eu_rd, eu_job, eu_thr, eu_nci and the glue) | at most 1,800 µm² | 1,609.2 µm² (commit 26de5c5) | `make synth` |
 | Growth of the block for the block-floating-point Doppler cube (encoder and writer in eu_fft, decoder in eu_det, the CTRL bit), against the make synth of the RTL before it (commit 414a05c) | at most 250 µm² | 295.7 µm² (38,770.0 against 38,474.3), missed (see the known issues) | `make synth` |
 | SRAM macros per instance | at most 704 kbit | 673.2 kbit, no macro added for angles, clutter maps, ambiguity resolution or the block-floating-point cube | `make synth` |
-| Standard-cell area per instance | at most 40,000 µm² | 38,770.0 µm² | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +344.5 ps | `make synth` |
+| Standard-cell area per instance | at most 40,000 µm² | 38,691.5 µm² | `make synth` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +350.0 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlist of the current RTL, and before it those of 68edd5d, 81eb8ab and f81f6ff) | `make gate_x` |
 | top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of the current RTL and on that of 68edd5d (ambiguity resolution before eu_ang's smaller rotation product) | `make gate_sim` |
 | Line and branch coverage of rtl/ | at least 90% each | 4,432 of 4,444 lines, 98.8% of branches | `make coverage` |
@@ -278,26 +278,26 @@ and is not part of the test command. It reads the cells to avoid from
 syn/dont_use.txt, which the layout flow reads too. It fails while the
 standard-cell area, the area of eu_cm or SRAM is above its limit or any path
 has less than 235 ps of setup slack. Hold is not checked before the clock
-tree is built. On the current RTL, with the block-floating-point cube, it
-passed in about 10 minutes beside the test suite. The units are listed below
+tree is built. On the current RTL it passed in about 14 minutes beside
+layout runs. The units are listed below
 (eu_top's glue adds 88.0 µm²).
 
 | Unit | Area (µm²) | Flops | Worst setup slack (ps) |
 |---|---|---|---|
-| eu_cfe | 10,195.8 | 8,667 | 344.5 |
-| eu_fft | 9,101.9 | 4,969 | 988.5 |
+| eu_cfe | 10,221.9 | 8,667 | 350.0 |
+| eu_fft | 9,075.7 | 4,969 | 990.4 |
 | eu_nci | 3,198.2 | 1,945 | 794.6 |
-| eu_ang | 2,944.5 | 1,776 | 994.8 |
-| eu_ct | 2,383.6 | 2,341 | 809.3 |
-| eu_rd | 2,154.5 | 2,858 | 1,000.1 |
-| eu_det | 1,786.0 | 2,352 | 864.7 |
-| eu_wr | 1,504.7 | 2,129 | 1,007.0 |
-| eu_pk | 1,361.2 | 1,207 | 1,293.6 |
-| eu_thr | 1,335.1 | 1,248 | 1,217.5 |
-| eu_cm | 1,288.4 | 1,132 | 701.0 |
-| eu_job | 1,011.7 | 1,458 | 949.9 |
-| eu_dar | 416.4 | 340 | 1,097.3 |
-| Total | 38,770.0 | 32,423 | 344.5 |
+| eu_ang | 2,944.5 | 1,776 | 955.1 |
+| eu_ct | 2,388.8 | 2,341 | 1,188.3 |
+| eu_rd | 2,108.4 | 2,898 | 1,123.1 |
+| eu_det | 1,791.4 | 2,359 | 1,243.0 |
+| eu_wr | 1,502.0 | 2,129 | 1,051.8 |
+| eu_pk | 1,361.2 | 1,207 | 1,281.4 |
+| eu_thr | 1,307.0 | 1,248 | 1,203.9 |
+| eu_cm | 1,276.0 | 1,132 | 698.3 |
+| eu_job | 1,012.0 | 1,458 | 922.7 |
+| eu_dar | 416.4 | 340 | 1,212.9 |
+| Total | 38,691.5 | 32,470 | 350.0 |
 
 Ambiguity resolution adds 702.8 µm² to the make synth of f81f6ff: eu_dar
 (417.1 µm²), 109.9 µm² to eu_det, 95.0 µm² to eu_job and 74.9 µm² to eu_ang,
@@ -407,11 +407,60 @@ because make synth does not keep them. Part inputs driven by eu_fft's own
 logic take the register classes, since that logic is laid out only in the
 reduced build.
 
-The layouts in the table below were made with the earlier SDC, which gave
-every port 30% of the period on both sides from the ideal clock, so they no
-longer sign off the block.
+The layouts with these budgets are listed below. Each ran on two threads
+(eu_nci on four) beside other layouts, helpers' builds and `.ci/run` on one
+8-core machine. The RTL and constraints of every unit in the table are those
+of the current commit, apart from a comment in eu_ct.
 
-The layout runs are listed below. Run times were taken with up to eight
+| Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
+|---|---|---|---|---|---|---|---|---|
+| eu_job | full | 11,327 | 1,284.8 | +101.0 / +64.8 | +251.5 / +18.4 | 17 min | 9b07d2f | pass |
+| eu_ct | full | 30,313 | 3,079.8 | +43.1 / +47.9 | +235.9 / +12.5 | 189 min | 9b07d2f | pass |
+| eu_nci | full | 51,643 | 4,512.7 | +20.5 / +44.2 | +186.3 / +9.3 | 91 min | 9b07d2f | pass |
+| eu_thr | full | 11,897 | 1,420.1 | +62.5 / +63.1 | +372.5 / +16.5 | 21 min | 33c2ba1 | pass |
+| eu_pk | full | 16,197 | 1,729.7 | +89.1 / +64.4 | +247.9 / +15.8 | 41 min | 9b07d2f | pass |
+| eu_det | full | 18,779 | 2,175.2 | +16.7 / +59.5 | +192.9 / +14.6 | 62 min | 33c2ba1 | pass |
+| eu_ang | full | 28,833 | 3,321.4 | +23.1 / +50.1 | +185.4 / +13.8 | 57 min | 9b07d2f | pass |
+| eu_dar | full | 4,933 | 530.1 | +141.4 / +58.8 | +269.2 / +17.7 | 9 min | 9b07d2f | pass |
+| eu_fft_window | 512 points | 9,657 | 1,013.8 | +43.2 / +62.5 | +199.0 / +15.2 | 19 min | 9b07d2f | pass |
+| eu_fft_stage0 | 512 points | 1,432 | 149.4 | +371.5 / +75.0 | +495.8 / +21.2 | 7 min | 9b07d2f | pass |
+| eu_fft_stage1 | 512 points | 1,776 | 186.0 | +177.1 / +69.8 | +495.0 / +20.4 | 9 min | 9b07d2f | pass |
+| eu_fft_stage2 | 512 points | 7,837 | 891.2 | +227.5 / +57.9 | +500.6 / +13.6 | 15 min | 9b07d2f | pass |
+| eu_fft_stage3 | 512 points | 9,208 | 1,055.8 | +228.4 / +58.1 | +495.8 / +15.1 | 15 min | 9b07d2f | pass |
+| eu_fft_stage4 | 512 points | 9,144 | 1,045.5 | +250.0 / +59.2 | +495.7 / +15.7 | 13 min | 9b07d2f | pass |
+| eu_fft_stage5 | 512 points | 9,329 | 1,062.1 | +232.9 / +62.7 | +495.7 / +15.4 | 13 min | 9b07d2f | pass |
+| eu_fft_stage6 | 512 points | 9,390 | 1,072.0 | +223.9 / +55.4 | +495.6 / +12.7 | 13 min | 9b07d2f | pass |
+| eu_fft_stage7 | 512 points | 9,984 | 1,130.5 | +226.9 / +57.2 | +495.2 / +15.7 | 14 min | 9b07d2f | pass |
+| eu_fft_stage8 | 512 points | 10,448 | 1,172.4 | +235.8 / +57.3 | +497.8 / +14.7 | 17 min | 9b07d2f | pass |
+| eu_fft_delay1 | 512 points | 712 | 66.4 | +76.9 / +80.3 | +222.3 / +24.8 | 3 min | 9b07d2f | pass |
+| eu_fft_delay2 | 512 points | 958 | 104.1 | +81.2 / +68.2 | +222.5 / +19.2 | 4 min | 9b07d2f | pass |
+| eu_fft_delay4 | 512 points | 1,531 | 179.7 | +88.3 / +66.8 | +226.6 / +19.4 | 4 min | 9b07d2f | pass |
+| eu_fft_delay8 | 512 points | 1,040 | 68.9 | +1.5 / +91.5 | +168.3 / +17.8 | 6 min | 5206904 | pass |
+| eu_fft_delay16 | 512 points | 1,064 | 71.2 | +29.2 / +76.1 | +188.5 / +18.0 | 5 min | 5206904 | pass |
+| eu_fft_delay64 | 512 points | 1,111 | 67.4 | +29.3 / +79.3 | +183.2 / +17.6 | 4 min | 9b07d2f | pass |
+| eu_fft_delay128 | 512 points | 1,136 | 69.2 | +53.4 / +78.5 | +206.0 / +17.0 | 3 min | 9b07d2f | pass |
+| eu_fft_dcw | 512 points | 8,339 | 943.0 | +130.5 / +59.2 | +320.7 / +0.4 | 22 min | 9b07d2f | pass |
+
+Moving the port delays onto the clock tree removed most of the hold
+padding that the earlier constraints needed, which launched inputs from
+the ideal clock: eu_nci has 51,643 cells against 75,788, eu_ct 30,313
+against 30,752. eu_nci's run was stopped by the out-of-memory kill in
+detailed routing, beside the eu_ct and eu_ang runs and helpers' builds, and
+was continued from its saved global route (PNR_RESUME=1). Its row gives the
+15 minutes to global routing, the 29 minutes of the stopped detailed routing
+and the 47 minutes from the saved global route to the final report, which
+peaked at 16.6 GB. eu_ct was stopped by
+hand for about 90 of its 189 minutes, and eu_det for about 20 of its 62,
+while eu_nci routed. In eu_fft_delay8, delay16 and delay32 the input pairs
+go straight to the data pins of a small register file, and their hold repair
+stopped at the buffer budget of 60 percent in a first run, so these parts
+get the whole cell count (PNR_HOLD_BUFFERS_<part> in syn/pnr.mk).
+
+The earlier runs below were made with the constraints before these budgets,
+which gave every port 30% of the period on both sides from the ideal clock.
+They are kept as the record of those runs and no longer sign off the block.
+
+The earlier layout runs are listed below. Run times were taken with up to eight
 layouts and the test suite sharing one 8-core machine. Runs that were
 stopped and continued from a saved step are named below the table, and
 their run times are the sums of the pieces.
@@ -460,8 +509,9 @@ eu_ct takes its number of regions, 512 >> L, and the shift of its
 bit-reversed pair index, 9 - L, from the corner-turn buffer's fixed
 geometry of 16 bins by 512 chirps in every build. In the default build these
 equal the values it used before, and `make synth SYNTH_TOP=eu_ct` of commit
-931248c and of the current RTL give byte-identical netlists (130,946 lines,
-compared with cmp), so the eu_ct row above stands for the current RTL.
+931248c and of commit 4402d6c, which made that change, give byte-identical
+netlists (130,946 lines, compared with cmp). The eu_ct run with the port
+budgets above is of the changed RTL.
 
 The runs at commits 82adbdc, a3fb3f6, 27af0d9, de9deec, be3bf94, b6e840b,
 7ac0465 and f81f6ff and the eu_ct run used the raised hold-repair buffer budget. The runs at 51edbfe and bbac941 came before it, and
@@ -486,14 +536,14 @@ is fed from the register c_enter_lead_q and feeds eu_cfe_rank, so the eu_cfe
 run replaces them. The eu_job, eu_det and eu_fft_dcw runs of the block-floating-point RTL ran
 on two threads each, side by side, and peaked at 5.5, 5.2 and 3.8 GB. eu_job
 and eu_det were laid out at a63cc7e, whose eu_job and eu_det are those of
-the current RTL. The worst WC setup path of eu_fft_dcw runs from the
+commit 9aa6614. The worst WC setup path of eu_fft_dcw runs from the
 dc_bfp_i input to the busy_next_o output, through the choice between
 samples and block words. In eu_fft both ends are registers (the shadow
 configuration and eu_fft's registered busy).
 
 eu_nci's RTL changed after its passing run at commit be3bf94, for the loan
-of all 32 banks and the flush of its bank masks. Its run of the current RTL
-(commit b6e840b) stopped in the clock-tree step after 68 minutes, when hold
+of all 32 banks and the flush of its bank masks. Its run of the RTL of
+commit b6e840b stopped in the clock-tree step after 68 minutes, when hold
 repair reached the budget of 60 percent (27,985 buffers, worst hold slack
 -36.7 ps against the 20-ps margin). It was continued from placement with
 the budget at 100 percent (PNR_HOLD_BUFFERS_eu_nci in syn/pnr.mk, commit
@@ -539,10 +589,10 @@ MACRO_BLOCKAGE_HALO = 0.5 stopped the same way, because the flow does not
 use that setting. A 3-um halo (PNR_HALO_eu_nci in syn/pnr.mk) at 40% gave
 the run in the table.
 
-The RTL that each run laid out is the current RTL of the unit's folder,
-except for eu_ang, which changed for ambiguity resolution and for the area
-of its rotation phase after its run (see the known issues). eu_rd's run of its current RTL
-(commit b6e840b) was stopped by the out-of-memory kill in detailed routing
+The RTL that each of these earlier runs laid out was the RTL of the unit's
+folder at commit 9aa6614, except for eu_ang, which changed for ambiguity resolution and for the area
+of its rotation phase after its run (see the known issues). eu_rd's run of its RTL of
+commit b6e840b was stopped by the out-of-memory kill in detailed routing
 beside eu_nci's, and its detailed routing was run again from the saved
 global route on three threads. The row gives the 49 minutes to global
 routing and the 58 minutes from there to the final report, and it peaked at
@@ -590,7 +640,7 @@ weaknesses that a user should know of.
 
 | Item | Reason |
 |---|---|
-| Release 1.4 | The closure of the block-floating-point cube was run on the current code. Its 35 cover points are all hit in make coverage over the whole suite. Mutants M46 to M49 are killed. The proofs bfp_expo, bfp_round, bfp_exact and bfp_decode pass, each failing on its planted faults F50 to F56. eu_job, eu_det, eu_fft_dcw and eu_fft whole pass their layouts at both corners. make synth, make gate_x and make gate_sim pass on the netlist of the current RTL. `.ci/run` passes on two cores in 65 min 18 s and with eight jobs in 32 min 8 s. Release 1.4 is still not declared, because release 1.3 is not, and because the feature misses its area budget (295.7 against 250 µm²) and its angle figure (95.0% at 10 dB against 99%), each in its own row. |
+| Release 1.4 | The closure of the block-floating-point cube was run on the current code. Its 35 cover points are all hit in make coverage over the whole suite. Mutants M46 to M49 are killed. The proofs bfp_expo, bfp_round, bfp_exact and bfp_decode pass, each failing on its planted faults F50 to F56. eu_job, eu_det and eu_fft_dcw pass their layouts with the port budgets at both corners, and eu_fft whole passed its layout with the earlier constraints. make synth and make gate_x pass on the netlist of the current RTL. `.ci/run` passes on two cores in 65 min 18 s and with eight jobs in 32 min 8 s. Release 1.4 is still not declared, because release 1.3 is not, and because the feature misses its area budget (295.7 against 250 µm²) and its angle figure (95.0% at 10 dB against 99%), each in its own row. |
 | eu_fft whole on the RTL of release 1.3 | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. It passed at commit de5fef3, on the current RTL with the shared block-floating-point encoder, at a placement density of 0.50 (PNR_DENSITY_eu_fft in syn/pnr.mk): WC setup +11.9 ps, WC hold +64.8 ps, BC setup +629.5 ps, BC hold +16.7 ps, 0 DRC and 0 unrouted nets, in 57 minutes on six threads with a peak of 20.2 GB. Its worst WC setup path runs from the cfg_i input into the writer's shift-and-add product of the first line address (u_dcw.product_q), which in eu_top starts at the shadow configuration register. The run before it, at commit ad07655 with the default density of 0.60, had +7.1 ps of WC setup after global routing, but the incremental global route after timing repair stopped on congestion (GRT-0232) although the first global route had no overflow. On the RTL of release 1.3 the layout missed twice. Its first run there, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These were the two attempts the project allows for that RTL, so -85.2 ps stands as its best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
 | Angle bins with DC_BFP | `make bfp_quality_angle` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. This test is listed in dv/known_failures.txt, and the other checks of the compressed cube stay in bfp_quality, which must pass. The target is the microarchitecture's (section 10.8) and is not changed, so release 1.4 stays undeclared. The figures follow from the word format that the specification fixes (one 4-bit exponent for two bins and 7-bit mantissas), which the RTL and the model share bit for bit, so no other form can be tried in RTL without changing the format, and this stands as the best figure. |
 | Area of the block-floating-point cube | make synth grows by 295.7 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,770.0 µm² with it). The first form, with one encoder per half-line stream, grew by 308.3 µm² (38,782.6 µm²). The current form shares one encoder between the two streams inside the Doppler-cube writer, which takes one exponent search and four rounders out and adds a 64-bit input multiplexer and three flops. `make synth SYNTH_TOP=eu_fft_dcw` gives 769.4 µm² for the writer with it, against 693.7 µm² for the writer and 68.9 µm² for each encoder before. In the make synth of the whole block eu_fft nonetheless came out 50.3 µm² larger than with two encoders (9,101.9 against 9,051.6 µm²), and `make synth SYNTH_TOP=eu_fft` gave 9,122.0 against 9,066.9 µm², while eu_cfe, whose RTL did not change, moved by -76.3 µm². The spread of synthesis between runs is as large as the saving, so the growth is measured only as the difference of the two make synth totals. eu_det's four lane decoders (83.0 µm² in `make synth SYNTH_TOP=eu_det_bfp`) were left as they are, because each beat of the snapshot buffer can be written out in one cycle. These are the two attempts the project allows, so 295.7 µm² stands as the best figure. |
@@ -598,11 +648,11 @@ weaknesses that a user should know of.
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 65 min 18 s on two cores (taskset to cores 0 and 1) at commit ba6e065, the code of the current commit, against the limit of 80 minutes, and passed. A layout of eu_fft ran on the other cores, and when the machine's memory ran short during make mutants the run was stopped for 2 min 52 s while a swap file was added, so about 62.5 minutes of it ran. Its mutant step reported 1,893 CPU seconds, about 15 minutes on two cores, of which the two top-level builds of M49 and its baseline take about 14 minutes of CPU. The margin to the limit is about 15 minutes. With all eight cores' jobs on an otherwise idle machine, the same code (commit 666f73e) passed in 32 min 8 s, two minutes above the aim of 30 minutes, where bc03af9 took 22 min 56 s. The formal step and the serial top-level builds of M49's baseline and mutant are the longest parts of it. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
-| Unit outputs behind logic | With the port budgets of the unit SDC, `make port_budget` finds eight unit outputs in the make synth netlist of commit 931248c that arrive later than their out_reg budget of 568.2 ps, so their units would fail their layouts. Each must be driven from a register, or shortened, in the RTL. eu_rd rsv_o arrives at 801.0 ps, 9 levels after a client's address register. eu_det wr_cmd_o arrives at 1,027.9 ps, 7 levels after cfg_i. eu_rd rsv_valid_o (951.1 ps) and cmd_ready_o (880.0 ps), eu_wr beat_ready_o (883.0 ps), eu_cm wr_cmd_valid_o (833.1 ps) and wr_beat_valid_o (836.4 ps) and eu_thr in_ready_o (826.7 ps) are 1 or 2 levels after flush_i, which arrives at 705.9 ps. A later class for these would move their receivers' inputs to in_late or in_feed, where eu_cm cell_ready_i (1,102 ps to its registers) would keep 55 ps and eu_wr cmd_valid_i (893 ps) and eu_dar cmd_ready_i (743 ps) would not fit. eu_job cfg_o meets its budget by 64 ps only (504 ps, one level with its fan-out buffers). Among the parts of eu_fft, a synthesis of eu_fft_dcw alone gives busy_next_o at 1,828 ps from cmd_ready_i (in_late, 12 levels) against its out_feed budget of 1,509 ps. In eu_fft that path ends at eu_fft's busy register and fits, so the part's boundary, not eu_fft, misses. eu_cfe_list has the input-to-output paths described with its layout rows. No unit has been laid out with these budgets. |
+| Port budgets | `make port_budget` passes on the make synth netlist of commit 876f325: no unit output is later than its budget, no input misses its path to a register, and all 17,256 connections between units hold, the tightest through eu_top's glue being eu_cm rd_cmd_valid_o to eu_rd cmd_valid_i (41.7 ps) and eu_cm rd_rsv_ready_o to eu_rd rsv_ready_i (49.9 ps). On the netlist of commit 931248c it fails on eight outputs (eu_rd rsv_o, rsv_valid_o and cmd_ready_o, eu_det wr_cmd_o, eu_wr beat_ready_o, eu_cm wr_cmd_valid_o and wr_beat_valid_o, eu_thr in_ready_o). make synth has no wires, so the bound between two units holds only where both are laid out with the budgets and pass. UNLAID |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
 | Equivalence of the rotation phase | The scaled rotation phase of eu_ang_in was not proved equivalent to the form before it as a whole. SymbiYosys proved, for each FFT size from 32 to 512 held for the whole trace and bins below D, that both forms keep the same control state and hold their phase registers in the scaled relation (k-induction), and that the rounded angle is the same for every bin, fold and F_c (a combinational check of the two forms' arithmetic as transcribed from the RTL). The induction that also carries the product register did not finish in 5 minutes with bitwuzla or in 400 s with abc pdr. The angle tests were compared instead. |
 | Repeated logic | The butterfly of eu_ang (eu_ang_bfly) repeats that of eu_fft (eu_fft_bfly) apart from its multiplier function and enable, and the log-power function is written in eu_thr, eu_ang_lq and eu_cm_upd. The unit testbenches of eu_fft, eu_ang and eu_cm each model eu_rd's window client. These were found with `duplicates` and left as they are.. The top-level case files of the block-floating-point cube (dv/model/eu_case_bfp.c) repeat case-building code of the other case files, and tb_fft repeats parts of its job checks. These were left as they are too |
-| Hold padding at unit inputs | The unit SDC launches inputs from the ideal clock, so the laid-out units carry hold buffers on their input paths (6,777 in eu_ct) that the paths between units in eu_top would not need. Cell counts and areas of the layouts are larger than inside eu_top for that reason (22,904 in eu_nci's passing run, 29,181 in its run of the current RTL). |
+| Hold padding at unit inputs | Outputs need not hold past the clock edge and inputs assume that minimum, so each laid-out unit pads its own input-to-register paths for the hold time, the 20 ps of uncertainty and the 20-ps repair margin, where in eu_top the sender's clock-to-output delay would cover part of it. In eu_fft_delay8, delay16 and delay32 this takes more buffers than 60 percent of their cells. Cell counts and areas of the layouts are larger than inside eu_top for that reason. |
 | Abort just before the completion write | An ABORT whose APB handshake falls in the four cycles before the completion write is presented can go either way, as the specification states in section 3.1. top_abort_sweep accepts either outcome there and requires ABORTED earlier. |
 | Formal depth | The eu_wr and eu_rd proofs of `make formal` are bounded (depth 10 to 16, at MaxOutstanding = 2), because deeper runs cost minutes per step. rd_route reads eu_rd's internal issue vector to know which client a burst was issued for. dar_order and dar_issue check eu_dar for 22 cycles from reset, at H of 2 or 4 and cell powers of 0 to 3, with the hypothesis bin and the step counters of eu_dar_cmd's two shift-and-add loops cut to free values. That bound holds a flush while beats are owed followed by the result of a record taken after it (dar_reach, reached at step 21), but not eu_dar's full read-ahead of four records, and each further cycle costs minutes. k-induction of these properties does not close without invariants that tie the checker's counts to eu_dar_cmd's walk and to the beats owed, which were not written, and abc pdr did not decide them within 10 minutes. share_route is proved by k-induction. |
 | tb_pkdet seed 12 | tb_pkdet runs seed 1 in the test command and passes. At seed 12 its case ang-held-2 fails the testbench's own check that record 4 waits for its angle behind snapshot 5: with the hold fault placed at snapshot 5 and four holds, records 1 to 4 can be issued before snapshot 5 is gathered, which the specification allows, so the case does not always build the scene it is meant to test. The record count is correct. It fails the same way on the RTL before the block-floating-point cube. |
