@@ -417,10 +417,13 @@ of the current commit, apart from a comment in eu_ct.
 | eu_job | full | 11,327 | 1,284.8 | +101.0 / +64.8 | +251.5 / +18.4 | 17 min | 9b07d2f | pass |
 | eu_ct | full | 30,313 | 3,079.8 | +43.1 / +47.9 | +235.9 / +12.5 | 189 min | 9b07d2f | pass |
 | eu_nci | full | 51,643 | 4,512.7 | +20.5 / +44.2 | +186.3 / +9.3 | 91 min | 9b07d2f | pass |
+| eu_rd | full | 21,350 | 2,526.7 | +11.3 / +62.8 | +347.4 / +16.1 | 60 min | 740c046 | pass |
+| eu_wr | full | 16,436 | 1,874.2 | +112.5 / +73.3 | +233.3 / +7.9 | 51 min | 740c046 | pass |
 | eu_thr | full | 11,897 | 1,420.1 | +62.5 / +63.1 | +372.5 / +16.5 | 21 min | 33c2ba1 | pass |
 | eu_pk | full | 16,197 | 1,729.7 | +89.1 / +64.4 | +247.9 / +15.8 | 41 min | 9b07d2f | pass |
 | eu_det | full | 18,779 | 2,175.2 | +16.7 / +59.5 | +192.9 / +14.6 | 62 min | 33c2ba1 | pass |
 | eu_ang | full | 28,833 | 3,321.4 | +23.1 / +50.1 | +185.4 / +13.8 | 57 min | 9b07d2f | pass |
+| eu_cm | full | 14,347 | 1,543.7 | +40.7 / +64.4 | +197.1 / +14.8 | 46 min | 740c046 | pass |
 | eu_dar | full | 4,933 | 530.1 | +141.4 / +58.8 | +269.2 / +17.7 | 9 min | 9b07d2f | pass |
 | eu_fft_window | 512 points | 9,657 | 1,013.8 | +43.2 / +62.5 | +199.0 / +15.2 | 19 min | 9b07d2f | pass |
 | eu_fft_stage0 | 512 points | 1,432 | 149.4 | +371.5 / +75.0 | +495.8 / +21.2 | 7 min | 9b07d2f | pass |
@@ -437,6 +440,8 @@ of the current commit, apart from a comment in eu_ct.
 | eu_fft_delay4 | 512 points | 1,531 | 179.7 | +88.3 / +66.8 | +226.6 / +19.4 | 4 min | 9b07d2f | pass |
 | eu_fft_delay8 | 512 points | 1,040 | 68.9 | +1.5 / +91.5 | +168.3 / +17.8 | 6 min | 5206904 | pass |
 | eu_fft_delay16 | 512 points | 1,064 | 71.2 | +29.2 / +76.1 | +188.5 / +18.0 | 5 min | 5206904 | pass |
+| eu_fft_delay32 | 512 points | 1,023 | 68.0 | -14.5 / +95.7 | +158.7 / +15.8 | 9 min | 5206904 | fail, first attempt |
+| eu_fft_delay32 | 512 points | 1,023 | 68.1 | +22.6 / +95.7 | +172.4 / +15.9 | 9 min | 4c42853 | pass |
 | eu_fft_delay64 | 512 points | 1,111 | 67.4 | +29.3 / +79.3 | +183.2 / +17.6 | 4 min | 9b07d2f | pass |
 | eu_fft_delay128 | 512 points | 1,136 | 69.2 | +53.4 / +78.5 | +206.0 / +17.0 | 3 min | 9b07d2f | pass |
 | eu_fft_dcw | 512 points | 8,339 | 943.0 | +130.5 / +59.2 | +320.7 / +0.4 | 22 min | 9b07d2f | pass |
@@ -454,7 +459,11 @@ hand for about 90 of its 189 minutes, and eu_det for about 20 of its 62,
 while eu_nci routed. In eu_fft_delay8, delay16 and delay32 the input pairs
 go straight to the data pins of a small register file, and their hold repair
 stopped at the buffer budget of 60 percent in a first run, so these parts
-get the whole cell count (PNR_HOLD_BUFFERS_<part> in syn/pnr.mk).
+get the whole cell count (PNR_HOLD_BUFFERS_<part> in syn/pnr.mk). The first
+run of eu_fft_delay32 then missed WC setup by 14.5 ps on the path from
+swap_i through its 64 output multiplexers to out1_o, which had +3.2 ps after
+global routing, so its timing repair keeps 40 ps of setup margin
+(PNR_SETUP_MARGIN_eu_fft_delay32).
 
 The earlier runs below were made with the constraints before these budgets,
 which gave every port 30% of the period on both sides from the ideal clock.
