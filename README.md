@@ -174,7 +174,7 @@ cycle, on every channel.
 | Setup slack at 425 MHz, slow corner, before placement | at least 235 ps (10% of the period, kept for layout) | +350.0 ps | `make synth` |
 | make synth netlist leaving reset from X in Icarus | every control output known | 8 of 8 known (netlist of the current RTL, and before it those of 68edd5d, 81eb8ab and f81f6ff) | `make gate_x` |
 | top_ca_small on the make synth netlist, Verilator | passes | passed on the netlist of the current RTL and on that of 68edd5d (ambiguity resolution before eu_ang's smaller rotation product) | `make gate_sim` |
-| Line and branch coverage of rtl/ | at least 90% each | 4,432 of 4,444 lines, 98.8% of branches | `make coverage` |
+| Line and branch coverage of rtl/ | at least 90% each | 4,449 of 4,461 lines, 98.8% of branches | `make coverage` |
 | Test-plan cover points | every point hit | 422 of 422, the 35 of the block-floating-point cube among them, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1, every other process moved to the other six), clean clone, empty HOME | at most 80 min (CI limit) | 68 min 24 s, passed, at commit 371fe7c, before ambiguity resolution | `.ci/run` |
@@ -634,7 +634,9 @@ combinational cell models and the flops started from random state.
 syn/gate/flop_check.py first checks that every flop type of the netlist has
 a model. The build took 27 minutes on the loaded machine, with a peak of 5.9 GB.
 make gate_x and make gate_sim passed on the make synth netlist of the
-current RTL, with the shared block-floating-point encoder (commit ad07655,
+current RTL (commit 876f325, a gate_sim build of about 60 minutes beside
+layout runs and `.ci/run`), before it on that of the shared
+block-floating-point encoder (commit ad07655,
 26 minutes for both beside three layouts), on that of a63cc7e, with one
 encoder per stream (a gate_sim build of 22 minutes beside the test suite,
 peaking at 6.1 GB), and on that of commit 68edd5d (30 minutes, 6.1 GB).
@@ -649,7 +651,7 @@ weaknesses that a user should know of.
 
 | Item | Reason |
 |---|---|
-| Release 1.4 | The closure of the block-floating-point cube was run on the current code. Its 35 cover points are all hit in make coverage over the whole suite. Mutants M46 to M49 are killed. The proofs bfp_expo, bfp_round, bfp_exact and bfp_decode pass, each failing on its planted faults F50 to F56. eu_job, eu_det and eu_fft_dcw pass their layouts with the port budgets at both corners, and eu_fft whole passed its layout with the earlier constraints. make synth and make gate_x pass on the netlist of the current RTL. `.ci/run` passes on two cores in 65 min 18 s and with eight jobs in 32 min 8 s. Release 1.4 is still not declared, because release 1.3 is not, and because the feature misses its area budget (295.7 against 250 µm²) and its angle figure (95.0% at 10 dB against 99%), each in its own row. |
+| Release 1.4 | The closure of the block-floating-point cube was run on the current code. Its 35 cover points are all hit in make coverage over the whole suite. Mutants M46 to M49 are killed. The proofs bfp_expo, bfp_round, bfp_exact and bfp_decode pass, each failing on its planted faults F50 to F56. eu_job, eu_det and eu_fft_dcw pass their layouts with the port budgets at both corners, and eu_fft whole passed its layout with the earlier constraints. make synth, make gate_x and make gate_sim pass on the netlist of the current RTL. `.ci/run` passes on two cores in 65 min 18 s and with eight jobs in 32 min 8 s. Release 1.4 is still not declared, because release 1.3 is not, and because the feature misses its area budget (295.7 against 250 µm²) and its angle figure (95.0% at 10 dB against 99%), each in its own row. |
 | eu_fft whole on the RTL of release 1.3 | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. It passed at commit de5fef3, on the current RTL with the shared block-floating-point encoder, at a placement density of 0.50 (PNR_DENSITY_eu_fft in syn/pnr.mk): WC setup +11.9 ps, WC hold +64.8 ps, BC setup +629.5 ps, BC hold +16.7 ps, 0 DRC and 0 unrouted nets, in 57 minutes on six threads with a peak of 20.2 GB. Its worst WC setup path runs from the cfg_i input into the writer's shift-and-add product of the first line address (u_dcw.product_q), which in eu_top starts at the shadow configuration register. The run before it, at commit ad07655 with the default density of 0.60, had +7.1 ps of WC setup after global routing, but the incremental global route after timing repair stopped on congestion (GRT-0232) although the first global route had no overflow. On the RTL of release 1.3 the layout missed twice. Its first run there, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These were the two attempts the project allows for that RTL, so -85.2 ps stands as its best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
 | Angle bins with DC_BFP | `make bfp_quality_angle` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. This test is listed in dv/known_failures.txt, and the other checks of the compressed cube stay in bfp_quality, which must pass. The target is the microarchitecture's (section 10.8) and is not changed, so release 1.4 stays undeclared. The figures follow from the word format that the specification fixes (one 4-bit exponent for two bins and 7-bit mantissas), which the RTL and the model share bit for bit, so no other form can be tried in RTL without changing the format, and this stands as the best figure. |
 | Area of the block-floating-point cube | make synth grows by 295.7 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,770.0 µm² with it). The first form, with one encoder per half-line stream, grew by 308.3 µm² (38,782.6 µm²). The current form shares one encoder between the two streams inside the Doppler-cube writer, which takes one exponent search and four rounders out and adds a 64-bit input multiplexer and three flops. `make synth SYNTH_TOP=eu_fft_dcw` gives 769.4 µm² for the writer with it, against 693.7 µm² for the writer and 68.9 µm² for each encoder before. In the make synth of the whole block eu_fft nonetheless came out 50.3 µm² larger than with two encoders (9,101.9 against 9,051.6 µm²), and `make synth SYNTH_TOP=eu_fft` gave 9,122.0 against 9,066.9 µm², while eu_cfe, whose RTL did not change, moved by -76.3 µm². The spread of synthesis between runs is as large as the saving, so the growth is measured only as the difference of the two make synth totals. eu_det's four lane decoders (83.0 µm² in `make synth SYNTH_TOP=eu_det_bfp`) were left as they are, because each beat of the snapshot buffer can be written out in one cycle. These are the two attempts the project allows, so 295.7 µm² stands as the best figure. |
