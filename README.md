@@ -178,17 +178,17 @@ cycle, on every channel.
 | Test-plan cover points | every point hit | 422 of 422, the 35 of the block-floating-point cube among them, one of them excluded with its reason | `make coverage` |
 | Monte Carlo multipliers (10^6 trials each) and the Sum-CFAR paper's N = 32 comparison, from the model's estimator | reported | Sum-2 scale M = 49,304, E = 11, and the best detector per CFAR order at 15 dB as in the paper | `make model_report` |
 | `.ci/run` on two cores (taskset -c 0,1, every other process moved to the other six), clean clone, empty HOME | at most 80 min (CI limit) | 68 min 24 s, passed, at commit 371fe7c, before ambiguity resolution | `.ci/run` |
-| `.ci/run` with all eight cores' jobs, clean clone, empty HOME, idle machine | about 30 min, the requirements' aim for CI | 32 min 8 s, passed, at commit 666f73e, the current code, above the aim (22 min 56 s at bc03af9, before the closure tests of the block-floating-point cube and mutant M49) | `.ci/run` |
-| `.ci/run` on two cores (taskset), clean clone, empty HOME | at most 80 min, the CI limit | 65 min 18 s, passed, at commit ba6e065, the current code, with 2 min 52 s of it paused (see the known issues) | `.ci/run` |
+| `.ci/run` with all eight cores' jobs, clean clone, empty HOME, idle machine | about 30 min, the requirements' aim for CI | 32 min 8 s, passed, at commit 666f73e, above the aim (22 min 56 s at bc03af9, before the closure tests of the block-floating-point cube and mutant M49) | `.ci/run` |
+| `.ci/run` on two cores (taskset), clean clone, empty HOME | at most 80 min, the CI limit | 65 min 18 s, passed, at commit ba6e065, with 2 min 52 s of it paused (see the known issues) | `.ci/run` |
 
-Coverage by unit, from the whole test suite (`make coverage` in the two-core
-`.ci/run` of commit ba6e065), is listed below. Six exclusions, each with its
+Coverage by unit, from the whole test suite (`make coverage` in the eight-job
+`.ci/run` of commit 5206904), is listed below. Six exclusions, each with its
 reason, are in dv/coverage/exclusions.tsv.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| eu_job | 100.0% | 99.6% |
-| eu_rd | 100.0% | 91.8% |
+| eu_job | 100.0% | 99.5% |
+| eu_rd | 100.0% | 92.5% |
 | eu_wr | 100.0% | 100.0% |
 | eu_ct | 99.7% | 99.4% |
 | eu_fft | 100.0% | 99.0% |
@@ -197,7 +197,7 @@ reason, are in dv/coverage/exclusions.tsv.
 | eu_cm | 100.0% | 100.0% |
 | eu_thr | 100.0% | 100.0% |
 | eu_pk | 100.0% | 100.0% |
-| eu_det | 100.0% | 98.3% |
+| eu_det | 100.0% | 98.5% |
 | eu_ang | 98.4% | 97.8% |
 | eu_dar | 100.0% | 100.0% |
 | common | 100.0% | 99.1% |
@@ -657,7 +657,7 @@ weaknesses that a user should know of.
 | Area of the block-floating-point cube | make synth grows by 295.7 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,770.0 µm² with it). The first form, with one encoder per half-line stream, grew by 308.3 µm² (38,782.6 µm²). The current form shares one encoder between the two streams inside the Doppler-cube writer, which takes one exponent search and four rounders out and adds a 64-bit input multiplexer and three flops. `make synth SYNTH_TOP=eu_fft_dcw` gives 769.4 µm² for the writer with it, against 693.7 µm² for the writer and 68.9 µm² for each encoder before. In the make synth of the whole block eu_fft nonetheless came out 50.3 µm² larger than with two encoders (9,101.9 against 9,051.6 µm²), and `make synth SYNTH_TOP=eu_fft` gave 9,122.0 against 9,066.9 µm², while eu_cfe, whose RTL did not change, moved by -76.3 µm². The spread of synthesis between runs is as large as the saving, so the growth is measured only as the difference of the two make synth totals. eu_det's four lane decoders (83.0 µm² in `make synth SYNTH_TOP=eu_det_bfp`) were left as they are, because each beat of the snapshot buffer can be written out in one cycle. These are the two attempts the project allows, so 295.7 µm² stands as the best figure. |
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test. Each property fails on its planted faults F45 to F49 in `make formal-faults`, and the simulation copies were not run against the planted faults. eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice on its RTL (passing only on the current RTL, see its own row) and the result-order proof is bounded. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
-| CI time | `.ci/run` on a clean clone with an empty HOME took 65 min 18 s on two cores (taskset to cores 0 and 1) at commit ba6e065, the code of the current commit, against the limit of 80 minutes, and passed. A layout of eu_fft ran on the other cores, and when the machine's memory ran short during make mutants the run was stopped for 2 min 52 s while a swap file was added, so about 62.5 minutes of it ran. Its mutant step reported 1,893 CPU seconds, about 15 minutes on two cores, of which the two top-level builds of M49 and its baseline take about 14 minutes of CPU. The margin to the limit is about 15 minutes. With all eight cores' jobs on an otherwise idle machine, the same code (commit 666f73e) passed in 32 min 8 s, two minutes above the aim of 30 minutes, where bc03af9 took 22 min 56 s. The formal step and the serial top-level builds of M49's baseline and mutant are the longest parts of it. At commit 5206904, whose code is the current one, `.ci/run` passed on a clean clone with an empty HOME in 48 min 46 s with eight jobs, beside four to six layout runs and a gate-level build. The current code was not timed on two cores. |
+| CI time | `.ci/run` on a clean clone with an empty HOME took 65 min 18 s on two cores (taskset to cores 0 and 1) at commit ba6e065, against the limit of 80 minutes, and passed. A layout of eu_fft ran on the other cores, and when the machine's memory ran short during make mutants the run was stopped for 2 min 52 s while a swap file was added, so about 62.5 minutes of it ran. Its mutant step reported 1,893 CPU seconds, about 15 minutes on two cores, of which the two top-level builds of M49 and its baseline take about 14 minutes of CPU. The margin to the limit is about 15 minutes. With all eight cores' jobs on an otherwise idle machine, the code of commit 666f73e passed in 32 min 8 s, two minutes above the aim of 30 minutes, where bc03af9 took 22 min 56 s. The formal step and the serial top-level builds of M49's baseline and mutant are the longest parts of it. At commit 5206904, whose code is the current one, `.ci/run` passed on a clean clone with an empty HOME in 48 min 46 s with eight jobs, beside four to six layout runs and a gate-level build. The current code was not timed on two cores. |
 | eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed) and in the reduced build (RefMax 8), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
 | Port budgets | `make port_budget` passes on the make synth netlist of commit 876f325: no unit output is later than its budget, no input misses its path to a register, and all 17,256 connections between units hold, the tightest through eu_top's glue being eu_cm rd_cmd_valid_o to eu_rd cmd_valid_i (41.7 ps) and eu_cm rd_rsv_ready_o to eu_rd rsv_ready_i (49.9 ps). On the netlist of commit 931248c it fails on eight outputs (eu_rd rsv_o, rsv_valid_o and cmd_ready_o, eu_det wr_cmd_o, eu_wr beat_ready_o, eu_cm wr_cmd_valid_o and wr_beat_valid_o, eu_thr in_ready_o). make synth has no wires, so the bound between two units holds only where both are laid out with the budgets and pass. UNLAID |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
