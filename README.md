@@ -425,6 +425,7 @@ of the current commit, apart from a comment in eu_ct.
 | eu_ang | full | 28,833 | 3,321.4 | +23.1 / +50.1 | +185.4 / +13.8 | 57 min | 9b07d2f | pass |
 | eu_cm | full | 14,347 | 1,543.7 | +40.7 / +64.4 | +197.1 / +14.8 | 46 min | 740c046 | pass |
 | eu_dar | full | 4,933 | 530.1 | +141.4 / +58.8 | +269.2 / +17.7 | 9 min | 9b07d2f | pass |
+| eu_fft | 64 points | 68,610 | 8,206.2 | +90.8 / +63.3 | +214.9 / +16.7 | 83 min | 740c046 | pass |
 | eu_fft_window | 512 points | 9,657 | 1,013.8 | +43.2 / +62.5 | +199.0 / +15.2 | 19 min | 9b07d2f | pass |
 | eu_fft_stage0 | 512 points | 1,432 | 149.4 | +371.5 / +75.0 | +495.8 / +21.2 | 7 min | 9b07d2f | pass |
 | eu_fft_stage1 | 512 points | 1,776 | 186.0 | +177.1 / +69.8 | +495.0 / +20.4 | 9 min | 9b07d2f | pass |
@@ -459,7 +460,10 @@ hand for about 90 of its 189 minutes, and eu_det for about 20 of its 62,
 while eu_nci routed. In eu_fft_delay8, delay16 and delay32 the input pairs
 go straight to the data pins of a small register file, and their hold repair
 stopped at the buffer budget of 60 percent in a first run, so these parts
-get the whole cell count (PNR_HOLD_BUFFERS_<part> in syn/pnr.mk). The first
+get the whole cell count (PNR_HOLD_BUFFERS_<part> in syn/pnr.mk). eu_fft
+whole (reduced build, density 0.50) ran on four threads beside eu_cfe's
+reduced layout, which was stopped by hand while eu_fft routed, and peaked at
+17.9 GB. The first
 run of eu_fft_delay32 then missed WC setup by 14.5 ps on the path from
 swap_i through its 64 output multiplexers to out1_o, which had +3.2 ps after
 global routing, so its timing repair keeps 40 ps of setup margin
@@ -651,8 +655,8 @@ weaknesses that a user should know of.
 
 | Item | Reason |
 |---|---|
-| Release 1.4 | The closure of the block-floating-point cube was run on the current code. Its 35 cover points are all hit in make coverage over the whole suite. Mutants M46 to M49 are killed. The proofs bfp_expo, bfp_round, bfp_exact and bfp_decode pass, each failing on its planted faults F50 to F56. eu_job, eu_det and eu_fft_dcw pass their layouts with the port budgets at both corners, and eu_fft whole passed its layout with the earlier constraints. make synth, make gate_x and make gate_sim pass on the netlist of the current RTL. `.ci/run` passes on two cores in 65 min 18 s and with eight jobs in 32 min 8 s. Release 1.4 is still not declared, because release 1.3 is not, and because the feature misses its area budget (295.7 against 250 µm²) and its angle figure (95.0% at 10 dB against 99%), each in its own row. |
-| eu_fft whole on the RTL of release 1.3 | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. It passed at commit de5fef3, on the current RTL with the shared block-floating-point encoder, at a placement density of 0.50 (PNR_DENSITY_eu_fft in syn/pnr.mk): WC setup +11.9 ps, WC hold +64.8 ps, BC setup +629.5 ps, BC hold +16.7 ps, 0 DRC and 0 unrouted nets, in 57 minutes on six threads with a peak of 20.2 GB. Its worst WC setup path runs from the cfg_i input into the writer's shift-and-add product of the first line address (u_dcw.product_q), which in eu_top starts at the shadow configuration register. The run before it, at commit ad07655 with the default density of 0.60, had +7.1 ps of WC setup after global routing, but the incremental global route after timing repair stopped on congestion (GRT-0232) although the first global route had no overflow. On the RTL of release 1.3 the layout missed twice. Its first run there, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These were the two attempts the project allows for that RTL, so -85.2 ps stands as its best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. |
+| Release 1.4 | The closure of the block-floating-point cube was run on the current code. Its 35 cover points are all hit in make coverage over the whole suite. Mutants M46 to M49 are killed. The proofs bfp_expo, bfp_round, bfp_exact and bfp_decode pass, each failing on its planted faults F50 to F56. eu_job, eu_det, eu_fft_dcw and eu_fft whole pass their layouts with the port budgets at both corners. make synth, make gate_x and make gate_sim pass on the netlist of the current RTL. `.ci/run` passes on two cores in 65 min 18 s and with eight jobs in 32 min 8 s. Release 1.4 is still not declared, because release 1.3 is not, and because the feature misses its area budget (295.7 against 250 µm²) and its angle figure (95.0% at 10 dB against 99%), each in its own row. |
+| eu_fft whole on the RTL of release 1.3 | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. It passed at commit de5fef3, on the current RTL with the shared block-floating-point encoder, at a placement density of 0.50 (PNR_DENSITY_eu_fft in syn/pnr.mk): WC setup +11.9 ps, WC hold +64.8 ps, BC setup +629.5 ps, BC hold +16.7 ps, 0 DRC and 0 unrouted nets, in 57 minutes on six threads with a peak of 20.2 GB. Its worst WC setup path runs from the cfg_i input into the writer's shift-and-add product of the first line address (u_dcw.product_q), which in eu_top starts at the shadow configuration register. The run before it, at commit ad07655 with the default density of 0.60, had +7.1 ps of WC setup after global routing, but the incremental global route after timing repair stopped on congestion (GRT-0232) although the first global route had no overflow. On the RTL of release 1.3 the layout missed twice. Its first run there, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These were the two attempts the project allows for that RTL, so -85.2 ps stands as its best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. With the port budgets, `make pnr-eu_fft` passed again at commit 740c046 (WC setup +90.8 ps, WC hold +63.3 ps, BC setup +214.9 ps, BC hold +16.7 ps), whose eu_fft is the current one. |
 | Angle bins with DC_BFP | `make bfp_quality_angle` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. This test is listed in dv/known_failures.txt, and the other checks of the compressed cube stay in bfp_quality, which must pass. The target is the microarchitecture's (section 10.8) and is not changed, so release 1.4 stays undeclared. The figures follow from the word format that the specification fixes (one 4-bit exponent for two bins and 7-bit mantissas), which the RTL and the model share bit for bit, so no other form can be tried in RTL without changing the format, and this stands as the best figure. |
 | Area of the block-floating-point cube | make synth grows by 295.7 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,770.0 µm² with it). The first form, with one encoder per half-line stream, grew by 308.3 µm² (38,782.6 µm²). The current form shares one encoder between the two streams inside the Doppler-cube writer, which takes one exponent search and four rounders out and adds a 64-bit input multiplexer and three flops. `make synth SYNTH_TOP=eu_fft_dcw` gives 769.4 µm² for the writer with it, against 693.7 µm² for the writer and 68.9 µm² for each encoder before. In the make synth of the whole block eu_fft nonetheless came out 50.3 µm² larger than with two encoders (9,101.9 against 9,051.6 µm²), and `make synth SYNTH_TOP=eu_fft` gave 9,122.0 against 9,066.9 µm², while eu_cfe, whose RTL did not change, moved by -76.3 µm². The spread of synthesis between runs is as large as the saving, so the growth is measured only as the difference of the two make synth totals. eu_det's four lane decoders (83.0 µm² in `make synth SYNTH_TOP=eu_det_bfp`) were left as they are, because each beat of the snapshot buffer can be written out in one cycle. These are the two attempts the project allows, so 295.7 µm² stands as the best figure. |
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test. Each property fails on its planted faults F45 to F49 in `make formal-faults`, and the simulation copies were not run against the planted faults. eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice on its RTL (passing only on the current RTL, see its own row) and the result-order proof is bounded. |
