@@ -410,23 +410,25 @@ reduced build.
 The layouts with these budgets are listed below. Each ran on two threads
 (eu_nci on four) beside other layouts, helpers' builds and `.ci/run` on one
 8-core machine. The RTL and constraints of every unit in the table are those
-of the current commit, apart from a comment in eu_ct.
+of the current commit, apart from a comment in eu_ct. The eu_rd and eu_wr runs
+started from a tree that differed from commit 5206904 only in the hold-repair
+budget of three eu_fft parts.
 
 | Unit or part | Size | Cells | Area (µm²) | WC setup / hold (ps) | BC setup / hold (ps) | Run time | Commit | Result |
 |---|---|---|---|---|---|---|---|---|
 | eu_job | full | 11,327 | 1,284.8 | +101.0 / +64.8 | +251.5 / +18.4 | 17 min | 9b07d2f | pass |
 | eu_ct | full | 30,313 | 3,079.8 | +43.1 / +47.9 | +235.9 / +12.5 | 189 min | 9b07d2f | pass |
 | eu_nci | full | 51,643 | 4,512.7 | +20.5 / +44.2 | +186.3 / +9.3 | 91 min | 9b07d2f | pass |
-| eu_rd | full | 21,350 | 2,526.7 | +11.3 / +62.8 | +347.4 / +16.1 | 60 min | 740c046 | pass |
-| eu_wr | full | 16,436 | 1,874.2 | +112.5 / +73.3 | +233.3 / +7.9 | 51 min | 740c046 | pass |
+| eu_rd | full | 21,350 | 2,526.7 | +11.3 / +62.8 | +347.4 / +16.1 | 60 min | 5206904 | pass |
+| eu_wr | full | 16,436 | 1,874.2 | +112.5 / +73.3 | +233.3 / +7.9 | 51 min | 5206904 | pass |
 | eu_cfe | RefMax 8 | 33,417 | 4,230.8 | +72.6 / +63.8 | +273.3 / +15.6 | 116 min | 5206904 | pass |
 | eu_thr | full | 11,897 | 1,420.1 | +62.5 / +63.1 | +372.5 / +16.5 | 21 min | 33c2ba1 | pass |
 | eu_pk | full | 16,197 | 1,729.7 | +89.1 / +64.4 | +247.9 / +15.8 | 41 min | 9b07d2f | pass |
 | eu_det | full | 18,779 | 2,175.2 | +16.7 / +59.5 | +192.9 / +14.6 | 62 min | 33c2ba1 | pass |
 | eu_ang | full | 28,833 | 3,321.4 | +23.1 / +50.1 | +185.4 / +13.8 | 57 min | 9b07d2f | pass |
-| eu_cm | full | 14,347 | 1,543.7 | +40.7 / +64.4 | +197.1 / +14.8 | 46 min | 740c046 | pass |
+| eu_cm | full | 14,347 | 1,543.7 | +40.7 / +64.4 | +197.1 / +14.8 | 46 min | 5206904 | pass |
 | eu_dar | full | 4,933 | 530.1 | +141.4 / +58.8 | +269.2 / +17.7 | 9 min | 9b07d2f | pass |
-| eu_fft | 64 points | 68,610 | 8,206.2 | +90.8 / +63.3 | +214.9 / +16.7 | 83 min | 740c046 | pass |
+| eu_fft | 64 points | 68,610 | 8,206.2 | +90.8 / +63.3 | +214.9 / +16.7 | 83 min | 4c42853 | pass |
 | eu_fft_window | 512 points | 9,657 | 1,013.8 | +43.2 / +62.5 | +199.0 / +15.2 | 19 min | 9b07d2f | pass |
 | eu_fft_stage0 | 512 points | 1,432 | 149.4 | +371.5 / +75.0 | +495.8 / +21.2 | 7 min | 9b07d2f | pass |
 | eu_fft_stage1 | 512 points | 1,776 | 186.0 | +177.1 / +69.8 | +495.0 / +20.4 | 9 min | 9b07d2f | pass |
@@ -657,7 +659,7 @@ weaknesses that a user should know of.
 | Item | Reason |
 |---|---|
 | Release 1.4 | The closure of the block-floating-point cube was run on the current code. Its 35 cover points are all hit in make coverage over the whole suite. Mutants M46 to M49 are killed. The proofs bfp_expo, bfp_round, bfp_exact and bfp_decode pass, each failing on its planted faults F50 to F56. eu_job, eu_det, eu_fft_dcw and eu_fft whole pass their layouts with the port budgets at both corners. make synth, make gate_x and make gate_sim pass on the netlist of the current RTL. `.ci/run` passes on two cores in 65 min 18 s and with eight jobs in 32 min 8 s. Release 1.4 is still not declared, because release 1.3 is not, and because the feature misses its area budget (295.7 against 250 µm²) and its angle figure (95.0% at 10 dB against 99%), each in its own row. |
-| eu_fft whole on the RTL of release 1.3 | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. It passed at commit de5fef3, on the current RTL with the shared block-floating-point encoder, at a placement density of 0.50 (PNR_DENSITY_eu_fft in syn/pnr.mk): WC setup +11.9 ps, WC hold +64.8 ps, BC setup +629.5 ps, BC hold +16.7 ps, 0 DRC and 0 unrouted nets, in 57 minutes on six threads with a peak of 20.2 GB. Its worst WC setup path runs from the cfg_i input into the writer's shift-and-add product of the first line address (u_dcw.product_q), which in eu_top starts at the shadow configuration register. The run before it, at commit ad07655 with the default density of 0.60, had +7.1 ps of WC setup after global routing, but the incremental global route after timing repair stopped on congestion (GRT-0232) although the first global route had no overflow. On the RTL of release 1.3 the layout missed twice. Its first run there, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These were the two attempts the project allows for that RTL, so -85.2 ps stands as its best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. With the port budgets, `make pnr-eu_fft` passed again at commit 740c046 (WC setup +90.8 ps, WC hold +63.3 ps, BC setup +214.9 ps, BC hold +16.7 ps), whose eu_fft is the current one. |
+| eu_fft whole on the RTL of release 1.3 | `make pnr-eu_fft` lays out eu_fft whole in the reduced build (64 points), control logic included. It passed at commit de5fef3, on the current RTL with the shared block-floating-point encoder, at a placement density of 0.50 (PNR_DENSITY_eu_fft in syn/pnr.mk): WC setup +11.9 ps, WC hold +64.8 ps, BC setup +629.5 ps, BC hold +16.7 ps, 0 DRC and 0 unrouted nets, in 57 minutes on six threads with a peak of 20.2 GB. Its worst WC setup path runs from the cfg_i input into the writer's shift-and-add product of the first line address (u_dcw.product_q), which in eu_top starts at the shadow configuration register. The run before it, at commit ad07655 with the default density of 0.60, had +7.1 ps of WC setup after global routing, but the incremental global route after timing repair stopped on congestion (GRT-0232) although the first global route had no overflow. On the RTL of release 1.3 the layout missed twice. Its first run there, at commit 486b938, showed WC setup slack of -143.5 ps after global routing, on the path from the read pointer of the Doppler-cube writer's line FIFO (u_dcw.u_lines) to the dc_cmd_o output. Every eu_fft output to another unit apart from the two readies was then moved onto a flop, and the second run, at commit f062017, routed every net with no DRC violation but ended at -85.2 ps WC setup (WC hold +63.5 ps, BC setup +630.8 ps, BC hold +8.5 ps). Its worst path was not kept with the run's reports. These were the two attempts the project allows for that RTL, so -85.2 ps stands as its best figure, and release 1.3 stays undeclared. The 512-point parts (`make pnr-eu_fft_parts`) passed, but none of them holds eu_fft's own control logic. With the port budgets, `make pnr-eu_fft` passed again at commit 4c42853 (WC setup +90.8 ps, WC hold +63.3 ps, BC setup +214.9 ps, BC hold +16.7 ps), whose eu_fft is the current one. |
 | Angle bins with DC_BFP | `make bfp_quality_angle` finds u* and v* of 192-channel angle records unchanged by compression for only 95.0% (10 dB SNR), 96.9% (20 dB), 98.8% (30 dB) and 98.9% (40 dB) of records, against 99% at every level. The changes are almost all in v*. Every changed record's uncompressed peak exceeds its larger neighbour by at most 70 Lq LSB (about 0.8 dB), so the changes are flips of near-ties in the elevation spectrum of three populated rows zero-padded to 16 points. This test is listed in dv/known_failures.txt, and the other checks of the compressed cube stay in bfp_quality, which must pass. The target is the microarchitecture's (section 10.8) and is not changed, so release 1.4 stays undeclared. The figures follow from the word format that the specification fixes (one 4-bit exponent for two bins and 7-bit mantissas), which the RTL and the model share bit for bit, so no other form can be tried in RTL without changing the format, and this stands as the best figure. |
 | Area of the block-floating-point cube | make synth grows by 295.7 µm² with the feature against the 250 µm² of its budget (38,474.3 µm² at commit 414a05c, 38,770.0 µm² with it). The first form, with one encoder per half-line stream, grew by 308.3 µm² (38,782.6 µm²). The current form shares one encoder between the two streams inside the Doppler-cube writer, which takes one exponent search and four rounders out and adds a 64-bit input multiplexer and three flops. `make synth SYNTH_TOP=eu_fft_dcw` gives 769.4 µm² for the writer with it, against 693.7 µm² for the writer and 68.9 µm² for each encoder before. In the make synth of the whole block eu_fft nonetheless came out 50.3 µm² larger than with two encoders (9,101.9 against 9,051.6 µm²), and `make synth SYNTH_TOP=eu_fft` gave 9,122.0 against 9,066.9 µm², while eu_cfe, whose RTL did not change, moved by -76.3 µm². The spread of synthesis between runs is as large as the saving, so the growth is measured only as the difference of the two make synth totals. eu_det's four lane decoders (83.0 µm² in `make synth SYNTH_TOP=eu_det_bfp`) were left as they are, because each beat of the snapshot buffer can be written out in one cycle. These are the two attempts the project allows, so 295.7 µm² stands as the best figure. |
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test. Each property fails on its planted faults F45 to F49 in `make formal-faults`, and the simulation copies were not run against the planted faults. eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice on its RTL (passing only on the current RTL, see its own row) and the result-order proof is bounded. |
