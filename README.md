@@ -422,6 +422,7 @@ budget of three eu_fft parts.
 | eu_rd | full | 21,350 | 2,526.7 | +11.3 / +62.8 | +347.4 / +16.1 | 60 min | 5206904 | pass |
 | eu_wr | full | 16,436 | 1,874.2 | +112.5 / +73.3 | +233.3 / +7.9 | 51 min | 5206904 | pass |
 | eu_cfe | RefMax 8 | 33,417 | 4,230.8 | +72.6 / +63.8 | +273.3 / +15.6 | 116 min | 5206904 | pass |
+| eu_cfe | RefMax 32 | 78,314 | 9,731.7 | +29.6 / +62.5 | +209.2 / +16.0 | 88 min | 4c42853 | pass |
 | eu_thr | full | 11,897 | 1,420.1 | +62.5 / +63.1 | +372.5 / +16.5 | 21 min | 33c2ba1 | pass |
 | eu_pk | full | 16,197 | 1,729.7 | +89.1 / +64.4 | +247.9 / +15.8 | 41 min | 9b07d2f | pass |
 | eu_det | full | 18,779 | 2,175.2 | +16.7 / +59.5 | +192.9 / +14.6 | 62 min | 33c2ba1 | pass |
@@ -466,7 +467,7 @@ stopped at the buffer budget of 60 percent in a first run, so these parts
 get the whole cell count (PNR_HOLD_BUFFERS_<part> in syn/pnr.mk). eu_fft
 whole (reduced build, density 0.50) ran on four threads beside eu_cfe's
 reduced layout, which was stopped by hand for 34 of its 116 minutes while
-eu_fft routed, and peaked at 17.9 GB. The first
+eu_fft routed, and peaked at 17.9 GB. eu_cfe at RefMax 32 ran alone on six threads and peaked at 21.8 GB. The first
 run of eu_fft_delay32 then missed WC setup by 14.5 ps on the path from
 swap_i through its 64 output multiplexers to out1_o, which had +3.2 ps after
 global routing, so its timing repair keeps 40 ps of setup margin
@@ -665,8 +666,8 @@ weaknesses that a user should know of.
 | Closure of ambiguity resolution | The DAR path has cover points for its results (no hit, one, several, a tie between hypotheses, H = 2 and 16), for the gather client's handover between snapshot and DAR reads both ways, and for an abort and a read error in each of 14 states of eu_dar (dv/coverage/eu_dar_stop_cov.sv, bound at eu_top), and `make coverage` found every one of them hit in the two-core `.ci/run` of de25452. eu_dar's result order is checked in `make formal` to a bound of 22 cycles only, and the gather client's routing is proved (see Formal depth). Both properties are also bound as SVA in every top-level test. Each property fails on its planted faults F45 to F49 in `make formal-faults`, and the simulation copies were not run against the planted faults. eu_dar's four mutants M42 to M45 are killed by tb_dar. eu_job, eu_det, eu_ang and eu_dar passed their layouts of the RTL with ambiguity resolution, eu_ang's at 414a05c with its smaller rotation product. Release 1.3 is not declared, because eu_fft whole missed WC setup twice on its RTL (passing only on the current RTL, see its own row) and the result-order proof is bounded. |
 | DAR reads with snapshots | With SNAP_EN at C = 192 the range pass takes 14.9% longer with DAR_EN at H = 16 than without (`make perf_dar`). The requirement limits only the job without snapshots, which takes 0.8% longer. |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 65 min 18 s on two cores (taskset to cores 0 and 1) at commit ba6e065, against the limit of 80 minutes, and passed. A layout of eu_fft ran on the other cores, and when the machine's memory ran short during make mutants the run was stopped for 2 min 52 s while a swap file was added, so about 62.5 minutes of it ran. Its mutant step reported 1,893 CPU seconds, about 15 minutes on two cores, of which the two top-level builds of M49 and its baseline take about 14 minutes of CPU. The margin to the limit is about 15 minutes. With all eight cores' jobs on an otherwise idle machine, the code of commit 666f73e passed in 32 min 8 s, two minutes above the aim of 30 minutes, where bc03af9 took 22 min 56 s. The formal step and the serial top-level builds of M49's baseline and mutant are the longest parts of it. At commit 5206904, whose code is the current one, `.ci/run` passed on a clean clone with an empty HOME in 48 min 46 s with eight jobs, beside four to six layout runs and a gate-level build. The current code was not timed on two cores. |
-| eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`, passed with the earlier constraints, not yet run to the end with the port budgets) and in the reduced build (RefMax 8, passed with the port budgets), not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
-| Port budgets | `make port_budget` passes on the make synth netlist of commit 876f325: no unit output is later than its budget, no input misses its path to a register, and all 17,256 connections between units hold, the tightest through eu_top's glue being eu_cm rd_cmd_valid_o to eu_rd cmd_valid_i (41.7 ps) and eu_cm rd_rsv_ready_o to eu_rd rsv_ready_i (49.9 ps). On the netlist of commit 931248c it fails on eight outputs (eu_rd rsv_o, rsv_valid_o and cmd_ready_o, eu_det wr_cmd_o, eu_wr beat_ready_o, eu_cm wr_cmd_valid_o and wr_beat_valid_o, eu_thr in_ready_o). make synth has no wires, so the bound between two units holds only where both are laid out with the budgets and pass. eu_cfe at RefMax 32 has not been laid out with the budgets. |
+| eu_cfe not laid out at full size | eu_cfe is laid out at RefMax 32 (`make pnr-eu_cfe32`) and in the reduced build (RefMax 8), both passed with the port budgets, not at RefMax 64. The RefMax 32 run had 75,993 cells after the flow's synthesis and peaked at 21.5 GB of the machine's 23 GB in detailed routing, and the flow's synthesis of eu_cfe at RefMax 64 gives 98,244 cells (12,149.7 µm²), so its layout cannot run here. The sorted list at RefMax 64 has 128 entries where the laid-out one has 64, so the full-size update has one more level of fan-out and compare reduction than the run that passed with +44.1 ps at WC. |
+| Port budgets | `make port_budget` passes on the make synth netlist of commit 876f325: no unit output is later than its budget, no input misses its path to a register, and all 17,256 connections between units hold, the tightest through eu_top's glue being eu_cm rd_cmd_valid_o to eu_rd cmd_valid_i (41.7 ps) and eu_cm rd_rsv_ready_o to eu_rd rsv_ready_i (49.9 ps). On the netlist of commit 931248c it fails on eight outputs (eu_rd rsv_o, rsv_valid_o and cmd_ready_o, eu_det wr_cmd_o, eu_wr beat_ready_o, eu_cm wr_cmd_valid_o and wr_beat_valid_o, eu_thr in_ready_o). make synth has no wires, so the bound between two units holds only where both are laid out with the budgets and pass. Every unit and part of the layout table is laid out with the budgets and passes. |
 | eu_fft tag queue full state | The cover point u_fft.u_tags.u_fifo_cov.cov_full is excluded with its reason (dv/coverage/exclusions.tsv). Since eu_fft's output register takes each line's tag with its last pair, no test fills the fourth of the tag queue's four slots, and within a pass the count of held tags depends only on D and the pipeline depth. Three slots may do, which was not tried. |
 | Equivalence of the rotation phase | The scaled rotation phase of eu_ang_in was not proved equivalent to the form before it as a whole. SymbiYosys proved, for each FFT size from 32 to 512 held for the whole trace and bins below D, that both forms keep the same control state and hold their phase registers in the scaled relation (k-induction), and that the rounded angle is the same for every bin, fold and F_c (a combinational check of the two forms' arithmetic as transcribed from the RTL). The induction that also carries the product register did not finish in 5 minutes with bitwuzla or in 400 s with abc pdr. The angle tests were compared instead. |
 | Repeated logic | The butterfly of eu_ang (eu_ang_bfly) repeats that of eu_fft (eu_fft_bfly) apart from its multiplier function and enable, and the log-power function is written in eu_thr, eu_ang_lq and eu_cm_upd. The unit testbenches of eu_fft, eu_ang and eu_cm each model eu_rd's window client. These were found with `duplicates` and left as they are.. The top-level case files of the block-floating-point cube (dv/model/eu_case_bfp.c) repeat case-building code of the other case files, and tb_fft repeats parts of its job checks. These were left as they are too |
